@@ -1,0 +1,34 @@
+# Shipped builds: parameter overrides for pyr_top, as -G options
+#
+# Every build here is linted, elaborated and run at the top level.
+
+BUILDS := default t1b4 t2b8 t6b16 t8b32 noskip noshare
+
+BUILD_default :=
+
+# one thread, 4 banks of 1R1W, two ports carrying two classes each
+BUILD_t1b4 := -GTHREADS=1 -GPREGS=128 -GBANKS=4 -GREAD_PORTS=1 -GWRITE_PORTS=1 \
+  -GISSUE_WIDTH=2 -GDATA_BITS=32 -GIQ_ENTRIES=16 -GIQ_THREAD_CAP=16 \
+  -GPORT_CLASSES=6\'o53
+
+# two threads, 8 banks of 2R2W, a multiply of latency 5
+BUILD_t2b8 := -GTHREADS=2 -GPREGS=256 -GBANKS=8 -GREAD_PORTS=2 -GWRITE_PORTS=2 \
+  -GISSUE_WIDTH=4 -GDATA_BITS=32 -GIQ_ENTRIES=32 -GIQ_THREAD_CAP=16 \
+  -GLAT_MUL=5 -GLAT_LOAD=3 -GPORT_CLASSES=12\'o4311
+
+# six threads, 16 banks of 3R2W, long latencies
+BUILD_t6b16 := -GTHREADS=6 -GPREGS=512 -GBANKS=16 -GREAD_PORTS=3 -GWRITE_PORTS=2 \
+  -GISSUE_WIDTH=6 -GIQ_ENTRIES=32 -GIQ_THREAD_CAP=8 \
+  -GLAT_ALU=2 -GLAT_MUL=6 -GLAT_LOAD=6 -GPORT_CLASSES=18\'o442111
+
+# eight threads, 32 banks of 2R1W
+BUILD_t8b32 := -GTHREADS=8 -GBANKS=32 -GREAD_PORTS=2 -GWRITE_PORTS=1 \
+  -GIQ_THREAD_CAP=16
+
+BUILD_noskip := -GBYPASS_SKIP=0
+BUILD_noshare := -GREAD_SHARE=0
+
+# proof build for SymbiYosys: 2 banks, 8-entry queue
+BUILD_proof := -GTHREADS=2 -GPREGS=128 -GBANKS=2 -GREAD_PORTS=1 -GWRITE_PORTS=1 \
+  -GISSUE_WIDTH=2 -GDATA_BITS=32 -GIQ_ENTRIES=8 -GIQ_THREAD_CAP=8 \
+  -GPORT_CLASSES=6\'o53

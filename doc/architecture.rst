@@ -1,0 +1,261 @@
+Pyracantha-RF architecture
+==========================
+
+The block replaces a 16-read, 8-write register file with 16 banks of four read
+and two write ports. Micro-ops are selected by an ordinary wakeup-select loop
+as if every operand had a port of its own. One added stage then counts the
+reads and writes each bank must serve, steers operand addresses onto free bank
+ports and kills the micro-ops that do not fit. The repair logic puts killed
+micro-ops back in the queue and withdraws the wakeups they caused. The scheme
+is the one of "Banked Register File for SMT Processors" (Tseng and Asanović),
+sections "Pipeline Structure" and "Pipeline Repair Operation".
+
+The ports and their timing are specified in :doc:`interface`. This page
+describes the pipeline, the units and the signals that pass between them.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - D
+     - dispatch
+     - up to W micro-ops written into free queue entries
+   * - 0
+     - select (IS)
+     - wakeup, oldest-first select per port, ALU tags broadcast
+   * - 1
+     - arbitrate (AR)
+     - bypass skip, read sharing, bank port assignment, write-slot check,
+       conflict kill vector
+   * - 2
+     - read (RD)
+     - kills applied, bank read, crossbar, read-stage bypass, entry released
+       if not killed
+   * - 3
+     - issue port (X)
+     - operands on the issue port, issue-stage bypass
+   * - X+L
+     - result
+     - result written into its bank at the end of the cycle
+
+A micro-op of latency L broadcasts its tag at select + L - 1, so its earliest
+dependent is selected at select + L and reaches its issue port in the cycle the
+producer's result arrives. A load broadcasts at select + 3 on the assumption
+that it hits. A two-beat read (one read port per bank, two distinct sources in
+one bank) spends two cycles in RD and shifts its issue, broadcast and write one
+cycle later.
+
+A result arriving in a consumer's read cycle reaches it through the read-stage
+bypass, one arriving in its issue cycle through the issue-stage bypass, and a
+value waiting in a write hold register is taken from there. Anything older is
+read from the file.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Contents
+   * - ``pyr_iq``
+     - entry allocation, payload storage, per-thread occupancy and caps,
+       registered dispatch ready, entry states
+   * - ``pyr_sched``
+     - source ready bits and wake records, wakeup from the broadcast lanes,
+       readiness scoreboard and dispatch match, port binding, age matrix and
+       select, issue-group register, delayed broadcasts, progress guard
+   * - ``pyr_arb``
+     - bank read demand after skip and sharing, read port assignment,
+       write-slot reservation table and hold decision, fill buffer and fill
+       claims, conflict kill vector, read-stage registers
+   * - ``pyr_repair``
+     - kill vectors of the read and arbitration stages, withdrawal and
+       cancel sets for broadcasts, entry return and release, load resolution
+       pipeline and speculation bit resolution, kill event counts
+   * - ``pyr_prf``
+     - the banks, write steering from the write lanes to bank write ports,
+       the crossbar from bank read ports to operand slots
+   * - ``pyr_bank_ram``
+     - flop RAM of one bank with R read and W write ports
+   * - ``pyr_byp``
+     - in-flight producers, write hold registers, fill delay line, skip
+       information, read-stage and issue-stage bypass, issue-port registers,
+       write lanes and completions
+   * - ``pyr_flush``
+     - the ROB-age compare of a flush against a set of held micro-ops, one
+       instance per structure that holds micro-ops
+   * - ``pyr_top``
+     - parameter checks and wiring
+
+Shared encodings and derived widths are in ``rtl/pyr_defs.vh``, which every
+module includes after its parameter list. Every module takes the full
+parameter set of ``pyr_top``.
+
+Unit interfaces
+---------------
+
+Vectors hold one field per issue port, port p at ``[p*F +: F]``. Operand slot
+``2p + s`` is source s of port p. Bank read port ``b*READ_PORTS + k`` is port
+k of bank b. Widths are the names of ``pyr_defs.vh``.
+
+Issue group (``pyr_sched`` to ``pyr_arb``, ``pyr_repair``, ``pyr_byp``)
+   The issue-group register, valid in the arbitration cycle. Flushes of the
+   select cycle are already applied.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Width
+        - Meaning
+      * - ``ar_valid``
+        - W
+        - a micro-op from port p is in arbitration
+      * - ``ar_entry``
+        - W*ENTRY_BITS
+        - its queue entry
+      * - ``ar_thread``, ``ar_rob``, ``ar_opcode``, ``ar_class``
+        - payload
+        - as dispatched
+      * - ``ar_src0_valid``, ``ar_src0_tag``, ``ar_src1_valid``, ``ar_src1_tag``
+        - W, W*TAG_BITS
+        - sources
+      * - ``ar_dest_valid``, ``ar_dest_tag``
+        - W, W*TAG_BITS
+        - destination
+      * - ``ar_two_beat``
+        - W
+        - two-beat read
+      * - ``ar_spec``
+        - W*SPEC_BITS
+        - load speculation bits the micro-op depends on, as of select
+      * - ``ar_spec_self``
+        - W*SPEC_BITS
+        - a load's own speculation slot, one-hot, zero for other classes
+      * - ``ar_older``
+        - W*W
+        - bit ``i*W+j``: the micro-op of port i is older than that of port j
+
+Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
+   Registers of the read stage, valid in the read cycle. A two-beat read is
+   held for two cycles, with ``rd_last`` low in the first.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Width
+        - Meaning
+      * - ``rd_valid``, ``rd_last``
+        - W
+        - a micro-op is in the read stage; this is its last read cycle
+      * - ``rd_entry``, ``rd_thread``, ``rd_rob``, ``rd_opcode``, ``rd_class``
+        - payload
+        - as in arbitration
+      * - ``rd_src0_valid``, ``rd_src0_tag``, ``rd_src1_valid``, ``rd_src1_tag``
+        - W, W*TAG_BITS
+        - sources, for the read-stage bypass compare
+      * - ``rd_dest_valid``, ``rd_dest_tag``
+        - W, W*TAG_BITS
+        - destination
+      * - ``rd_two_beat``, ``rd_hold``
+        - W
+        - two-beat read; the write waits one cycle in the hold register
+      * - ``rd_spec``, ``rd_spec_self``
+        - W*SPEC_BITS
+        - speculation bits, with hits of the arbitration cycle cleared
+      * - ``rd_conflict_read``, ``rd_conflict_write``
+        - W
+        - killed in arbitration for a read port or a write slot
+      * - ``rd_bank_read_en``, ``rd_bank_read_row``
+        - BANK_PORTS, BANK_PORTS*ROW_BITS
+        - bank read ports used this cycle and their rows
+      * - ``rd_slot_read``, ``rd_slot_port``
+        - OPERANDS, OPERANDS*BANK_PORT_BITS
+        - the operand slot takes a bank read port this cycle, and which
+
+Repair (``pyr_repair`` to the others)
+   Computed in the cycle they apply, from registered inputs.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Width
+        - Meaning
+      * - ``ar_kill``, ``ar_flush``
+        - W
+        - the arbitration-stage micro-op is killed (following group or miss)
+          or removed by a flush; a removed one is never also killed
+      * - ``rd_kill``, ``rd_flush``
+        - W
+        - the same for the read stage (conflict or miss)
+      * - ``rd_pass``
+        - W
+        - the read-stage micro-op leaves for its issue port; its entry is
+          released
+      * - ``wake_withdraw``
+        - W*WAKE_AGES
+        - bit ``p*WAKE_AGES + a - 1``: clear every source, and every recent
+          broadcast, woken by lane p a cycles ago
+      * - ``bcast_cancel``
+        - W*CANCEL_SLOTS
+        - bit ``p*CANCEL_SLOTS + d``: the broadcast on lane p due in d cycles
+          must not happen (d = 0 gates this cycle's broadcast)
+      * - ``spec_hit``, ``spec_miss``
+        - SPEC_BITS
+        - resolutions applied this cycle
+
+Bypass (``pyr_byp`` to the others)
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Width
+        - Meaning
+      * - ``ar_skip``
+        - OPERANDS
+        - combinational in arbitration: the operand will come off the bypass
+      * - ``fill_bcast_valid``, ``fill_bcast_tag``, ``fill_bcast_thread``,
+          ``fill_bcast_rob``
+        - 1, TAG_BITS, THREAD_BITS, ROB_BITS
+        - the fill lane broadcast, ``FILL_LEAD`` cycles before its write
+      * - ``wr_valid``, ``wr_tag``, ``wr_data``
+        - COMPLETION_LANES, times TAG_BITS, times DATA_BITS
+        - writes at the end of this cycle: direct lanes, hold lanes, fill
+
+Other signals
+   ``fill_claim_valid``, ``fill_claim_thread``, ``fill_claim_rob``,
+   ``fill_claim_tag`` and ``fill_claim_data`` pass a claimed fill from
+   ``pyr_arb`` to the delay line in ``pyr_byp``, in the claim cycle. The fill
+   is written ``FILL_OFFSET`` cycles later. ``guard_fill_pause`` from
+   ``pyr_sched`` stops fill claims. ``slot_data`` (OPERANDS*DATA_BITS) carries
+   the crossbar output from ``pyr_prf`` to ``pyr_byp`` in the read cycle.
+
+Wakeup and withdrawal
+---------------------
+
+Every broadcast lane carries a tag, the speculation bits of its producer and,
+for a load, the load's own bit. A waking source records the lane and counts
+the cycles since. ``wake_withdraw`` clears a source whose record matches, with
+an AND against registered state rather than a second tag compare. A broadcast
+made in a dispatch cycle is caught by the new entry from a registered copy in
+its first cycle. The last ``RECENT_AGES`` broadcasts of each lane are kept for
+the dispatch match, and withdrawals and misses apply to them in the same cycle
+as to the queue.
+
+A load's speculation slot is its load port and the broadcast cycle modulo
+``SPEC_DEPTH``. The resolution is applied three cycles after the broadcast, so
+the slot is free again before the next load of that port can take it.
+
+Progress guard
+--------------
+
+To be completed with the guard design: its trigger, drain length and the
+resulting ``PROGRESS_BOUND`` formula.

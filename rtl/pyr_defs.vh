@@ -1,0 +1,114 @@
+// Shared widths and encodings
+//
+// Included inside every module body after its parameter list. Every module
+// carries the full parameter set of pyr_top so that these derivations agree.
+
+// Class encodings
+localparam CLASS_BITS = 2;
+localparam [CLASS_BITS-1:0] CLASS_ALU = 2'd0;
+localparam [CLASS_BITS-1:0] CLASS_MUL = 2'd1;
+localparam [CLASS_BITS-1:0] CLASS_LOAD = 2'd2;
+
+// Port class mask bits, one octal digit per port in PORT_CLASSES
+localparam MASK_BITS = 3;
+localparam MASK_ALU = 0;
+localparam MASK_MUL = 1;
+localparam MASK_LOAD = 2;
+
+// Count issue ports that carry loads
+function integer pyr_load_ports;
+  input [3*ISSUE_WIDTH-1:0] classes;
+  integer p;
+  begin
+    pyr_load_ports = 0;
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
+      if (classes[3*p+2]) begin
+        pyr_load_ports = pyr_load_ports + 1;
+      end
+    end
+  end
+endfunction
+
+// Index of an issue port among the load ports
+function integer pyr_load_index;
+  input [3*ISSUE_WIDTH-1:0] classes;
+  input integer port;
+  integer p;
+  begin
+    pyr_load_index = 0;
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
+      if (p < port && classes[3*p+2]) begin
+        pyr_load_index = pyr_load_index + 1;
+      end
+    end
+  end
+endfunction
+
+// Latency of a class
+function integer pyr_latency;
+  input [CLASS_BITS-1:0] class_code;
+  begin
+    case (class_code)
+      CLASS_MUL: pyr_latency = LAT_MUL;
+      CLASS_LOAD: pyr_latency = LAT_LOAD;
+      default: pyr_latency = LAT_ALU;
+    endcase
+  end
+endfunction
+
+// Field widths
+localparam THREAD_BITS = (THREADS > 1) ? $clog2(THREADS) : 1;
+localparam TAG_BITS = $clog2(PREGS);
+localparam BANK_BITS = $clog2(BANKS);
+localparam ROWS = PREGS / BANKS;
+localparam ROW_BITS = $clog2(ROWS);
+localparam ENTRY_BITS = $clog2(IQ_ENTRIES);
+localparam PORT_BITS = $clog2(ISSUE_WIDTH);
+localparam OPERANDS = 2 * ISSUE_WIDTH;
+localparam COUNT_BITS = $clog2(ISSUE_WIDTH + 1);
+localparam OCCUPANCY_BITS = $clog2(IQ_ENTRIES + 1);
+localparam LAT_BITS = 3;
+
+// Bank read ports as one flat index space, bank-major
+localparam BANK_PORTS = BANKS * READ_PORTS;
+localparam BANK_PORT_BITS = $clog2(BANK_PORTS);
+
+// Broadcast lanes: one per issue port, then the fill lane
+localparam LANES = ISSUE_WIDTH + 1;
+localparam LANE_BITS = $clog2(LANES);
+localparam FILL_LANE = ISSUE_WIDTH;
+
+// Completion lanes: direct writes, held writes, then the fill
+localparam COMPLETION_LANES = 2 * ISSUE_WIDTH + 1;
+
+// Latencies
+localparam LAT_MAX = (LAT_ALU > LAT_MUL)
+    ? ((LAT_ALU > LAT_LOAD) ? LAT_ALU : LAT_LOAD)
+    : ((LAT_MUL > LAT_LOAD) ? LAT_MUL : LAT_LOAD);
+localparam LAT_MIN = (LAT_ALU < LAT_MUL)
+    ? ((LAT_ALU < LAT_LOAD) ? LAT_ALU : LAT_LOAD)
+    : ((LAT_MUL < LAT_LOAD) ? LAT_MUL : LAT_LOAD);
+
+// Two-beat reads exist only with one read port per bank
+localparam TWO_BEAT = (READ_PORTS == 1) ? 1 : 0;
+
+// Write-slot columns, counted from the arbitration cycle
+localparam WRITE_OFFSET_MIN = 2 + LAT_MIN;
+localparam WRITE_OFFSET_MAX = 2 + LAT_MAX + TWO_BEAT + 1;
+localparam FILL_OFFSET = WRITE_OFFSET_MAX + 1;
+localparam FILL_LEAD = 4;
+localparam WRITE_COUNT_BITS = (WRITE_PORTS > 1) ? 2 : 1;
+
+// Kill window bookkeeping
+//   WAKE_AGES: a wakeup 1 or 2 cycles old can still be withdrawn.
+//   RECENT_AGES: broadcasts kept for the dispatch match (loads need 3).
+//   CANCEL_SLOTS: pending broadcasts a kill can cancel, due in 0 to LAT_MAX-1.
+localparam WAKE_AGES = 2;
+localparam RECENT_AGES = 3;
+localparam CANCEL_SLOTS = LAT_MAX;
+
+// Load speculation slots, four per load port
+localparam SPEC_DEPTH = 4;
+localparam LOAD_PORTS = pyr_load_ports(PORT_CLASSES);
+localparam SPEC_BITS = LOAD_PORTS * SPEC_DEPTH;
+localparam LOAD_PORT_BITS = (LOAD_PORTS > 1) ? $clog2(LOAD_PORTS) : 1;
