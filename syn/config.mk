@@ -1,0 +1,28 @@
+# OpenROAD flow configuration, full default build on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = pyr_top
+export DESIGN_NICKNAME ?= pyr_top
+
+export PYR_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(PYR_ROOT)/rtl/|p' $(PYR_ROOT)/rtl/pyr.f)
+export VERILOG_INCLUDE_DIRS = $(PYR_ROOT)/rtl
+export SDC_FILE = $(PYR_ROOT)/syn/constraint.sdc
+
+# Reduced sizes for layout are passed in as top-level parameters
+export VERILOG_TOP_PARAMS ?=
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+export ADDER_MAP_FILE :=
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
