@@ -1,0 +1,55 @@
+# Pyracantha-RF
+
+include builds.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+# Lint and elaborate the shipped builds and the proof build
+CHECK_BUILDS := $(sort $(BUILDS) proof)
+
+VERILATOR_LINT := verilator --lint-only -Wall --quiet --default-language 1364-2005 \
+  -Irtl rtl/lint.vlt -f rtl/pyr.f --top-module pyr_top
+SLANG_LINT := slang --std 1364-2005 -Irtl -Werror -q -f rtl/pyr.f --top pyr_top
+
+ELAB_DIR := build/elab
+
+# Yosys splits its command line on spaces and double quotes only, so the
+# shell escape in front of a sized value is removed for it.
+yosys_options = $(subst \',',$(BUILD_$(1)))
+
+.PHONY: help lint elab test $(addprefix lint-,$(CHECK_BUILDS)) $(addprefix elab-,$(CHECK_BUILDS))
+
+help:
+	@echo "make lint     Verilator -Wall and slang on every build"
+	@echo "make elab     Yosys elaboration, no latch, loop, undriven or multiply driven net"
+	@echo "make test     unit and top-level tests (dv/run_tests.sh)"
+	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS)"
+	@echo "make elab-B   elaborate one build"
+
+lint: $(addprefix lint-,$(CHECK_BUILDS))
+	@echo "lint: all builds clean"
+
+$(addprefix lint-,$(CHECK_BUILDS)): lint-%:
+	@echo "lint $*: verilator"
+	@$(VERILATOR_LINT) $(BUILD_$*)
+	@echo "lint $*: slang"
+	@$(SLANG_LINT) $(BUILD_$*)
+
+elab: $(addprefix elab-,$(CHECK_BUILDS))
+	@echo "elab: all builds clean"
+
+$(addprefix elab-,$(CHECK_BUILDS)): elab-%:
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab $*: yosys"
+	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/$*.log -p " \
+	  read_slang --std 1364-2005 -Irtl -f rtl/pyr.f --top pyr_top $(call yosys_options,$*); \
+	  hierarchy -check -top pyr_top; \
+	  proc; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; \
+	  opt_clean; \
+	  check -assert"
+
+test:
+	bash dv/run_tests.sh

@@ -1,0 +1,9 @@
+`verilator_config
+
+// Every module takes the full parameter set of pyr_top and includes the
+// shared definitions, so most modules leave some of those unused.
+lint_off -rule UNUSEDPARAM
+
+// A load's own speculation slot lies in the slot group of its load port, so
+// pyr_repair reads only that group of rd_spec_self.
+lint_off -rule UNUSEDSIGNAL -file "*/pyr_repair.v" -match "*rd_spec_self*"

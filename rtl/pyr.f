@@ -1,0 +1,10 @@
++incdir+rtl
+rtl/pyr_flush.v
+rtl/pyr_bank_ram.v
+rtl/pyr_prf.v
+rtl/pyr_iq.v
+rtl/pyr_sched.v
+rtl/pyr_arb.v
+rtl/pyr_repair.v
+rtl/pyr_byp.v
+rtl/pyr_top.v
