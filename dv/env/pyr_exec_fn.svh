@@ -9,13 +9,13 @@ function automatic bit [63:0] pyr_mix64(bit [63:0] value);
   return x ^ (x >> 31);
 endfunction
 
-// Mask of a register value
+// Build the data mask
 function automatic bit [63:0] pyr_data_mask(int data_bits);
   if (data_bits >= 64) return '1;
   return (64'd1 << data_bits) - 64'd1;
 endfunction
 
-// Result of an ALU or multiply micro-op
+// Compute an ALU or multiply result
 //
 // Pass zero for the operand of a source that is not valid, because the issue
 // port leaves it undefined. Each operand enters the mix on its own side, so
@@ -33,14 +33,14 @@ function automatic bit [63:0] pyr_exec_value(int cls, int opcode, int thread, in
   return x & mask;
 endfunction
 
-// Address of a load
+// Form a load address
 function automatic bit [63:0] pyr_load_address(bit [63:0] op0, bit [63:0] op1, int data_bits);
   bit [63:0] mask;
   mask = pyr_data_mask(data_bits);
   return ((op0 & mask) + (op1 & mask)) & mask;
 endfunction
 
-// Memory contents at the address of a load
+// Read memory at a load address
 //
 // Pass zero for the operand of a source that is not valid, as above.
 function automatic bit [63:0] pyr_load_value(bit [63:0] op0, bit [63:0] op1, int data_bits);

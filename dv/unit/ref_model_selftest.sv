@@ -1,0 +1,205 @@
+// Reference model self-test
+
+module ref_model_selftest;
+  timeunit 1ns; timeprecision 1ps;
+  import pyr_tb_pkg::*;
+
+  pyr_tb_cfg cfg;
+  pyr_ref_model model;
+  bit [63:0] tag_value[int];
+  int unsigned next_id = 1;
+  int failures = 0;
+
+  function automatic pyr_uop make_uop(int thread, int rob, int cls, int src0, int src1, int dest);
+    pyr_uop u = new();
+    u.id = next_id++;
+    u.thread = thread;
+    u.rob = rob;
+    u.opcode = 'h40 + rob;
+    u.cls = cls;
+    u.src_valid[0] = src0 >= 0;
+    u.src_tag[0] = (src0 >= 0) ? src0 : 0;
+    u.src_valid[1] = src1 >= 0;
+    u.src_tag[1] = (src1 >= 0) ? src1 : 0;
+    u.dest_valid = dest >= 0;
+    u.dest_tag = (dest >= 0) ? dest : 0;
+    return u;
+  endfunction
+
+  // Present a micro-op on its port as a correct block would, optionally corrupting operand 0
+  function automatic void issue(pyr_uop u, int port, bit [63:0] corrupt = '0);
+    bit [63:0] op0 = u.src_valid[0] ? tag_value[u.src_tag[0]] : '0;
+    bit [63:0] op1 = u.src_valid[1] ? tag_value[u.src_tag[1]] : '0;
+    model.issue(port, u.thread, u.rob, u.opcode, u.cls, u.dest_valid, u.dest_tag, op0 ^ corrupt,
+                op1);
+    if (u.cls == 2) tag_value[u.dest_tag] = pyr_load_value(op0, op1, cfg.data_bits);
+    else if (u.dest_valid) begin
+      tag_value[u.dest_tag] =
+          pyr_exec_value(u.cls, u.opcode, u.thread, u.rob, op0, op1, cfg.data_bits);
+    end
+  endfunction
+
+  function automatic void expect_errors(string step, int start, int count);
+    int seen = model.errors - start;
+    if (seen == count) begin
+      $display("[selftest] %s: %0d error(s) reported as expected", step, seen);
+    end else begin
+      $display("[selftest] FAIL %s: %0d error(s) reported, expected %0d", step, seen, count);
+      failures++;
+    end
+  endfunction
+
+  // Hash a seed name into an integer seed
+  function automatic int unsigned seed_of(string name);
+    int unsigned hash = 32'h811C_9DC5;
+    foreach (name[i]) hash = (hash ^ 32'(name[i])) * 32'h0100_0193;
+    return hash;
+  endfunction
+
+  initial begin
+    pyr_uop a, b, c, d, e, f, g, h, late, j, k, l, m, n;
+    pyr_perf_model perf;
+    real throughput;
+    real repeat_run;
+    int start;
+
+    cfg = new();
+    cfg.set_port_classes(24'o44211111);
+    model = new(cfg);
+    $display("[selftest] build %s", cfg.describe());
+
+    // Run a clean sequence through every kind of call
+    $display("[selftest] phase 1: legal traffic with a hit, a miss and a flush");
+    a = make_uop(0, 1, 0, -1, -1, 10);
+    b = make_uop(0, 2, 0, 10, -1, 11);
+    c = make_uop(0, 3, 2, 11, 10, 12);
+    d = make_uop(0, 4, 1, 12, 12, 13);
+    e = make_uop(0, 5, 2, 10, -1, 14);
+    f = make_uop(0, 6, 0, 14, -1, 15);
+    g = make_uop(1, 9, 0, -1, -1, 20);
+    h = make_uop(1, 10, 0, -1, -1, 21);
+    late = make_uop(1, 11, 0, -1, -1, 22);
+    for (int cycle = 10; cycle <= 32; cycle++) begin
+      model.set_cycle(cycle);
+      case (cycle)
+        10: begin
+          model.dispatch(a);
+          model.dispatch(b);
+          model.dispatch(c);
+        end
+        12: begin
+          model.dispatch(d);
+          model.dispatch(e);
+          model.dispatch(f);
+          model.dispatch(g);
+          model.dispatch(h);
+        end
+        14: issue(a, 0);
+        15: issue(b, 1);
+        16: begin
+          model.completion(0, 0, 1);
+          issue(c, 6);
+          issue(g, 3);
+        end
+        17: begin
+          model.completion(1, 0, 2);
+          issue(e, 7);
+        end
+        18: begin
+          model.completion(3, 1, 9);
+          model.load_resolution(0, 3, 1);
+          model.flush(1, 8);
+          model.dispatch(late);
+        end
+        19: model.load_resolution(0, 5, 0);
+        20: issue(d, 5);
+        22: begin
+          model.completion(14, 0, 3);
+          model.fill(0, 5, 14, tag_value[14]);
+        end
+        24: model.completion(5, 0, 4);
+        25: issue(f, 2);
+        27: model.completion(2, 0, 6);
+        30: model.completion(16, 0, 5);
+        default: ;
+      endcase
+    end
+    model.final_check();
+    expect_errors("legal traffic", 0, 0);
+
+    // Deliver a wrong operand
+    $display("[selftest] phase 2: deliberate faults");
+    j = make_uop(2, 1, 0, 11, -1, 30);
+    k = make_uop(2, 3, 0, -1, -1, 31);
+    l = make_uop(2, 4, 0, 31, -1, 32);
+    m = make_uop(3, 1, 0, -1, -1, 33);
+    model.set_cycle(40);
+    model.dispatch(j);
+    model.dispatch(k);
+    model.dispatch(l);
+    model.dispatch(m);
+    model.set_cycle(44);
+    start = model.errors;
+    issue(j, 0, 64'h1);
+    expect_errors("wrong operand", start, 1);
+    issue(k, 1);
+    issue(m, 2);
+
+    // Flush the write cycle of k, which suppresses its write
+    model.set_cycle(45);
+    model.flush(2, 2);
+
+    // Complete j twice and the removed k once
+    model.set_cycle(46);
+    model.completion(0, 2, 1);
+    start = model.errors;
+    model.completion(1, 2, 3);
+    expect_errors("completion of a removed micro-op", start, 1);
+    model.set_cycle(47);
+    start = model.errors;
+    model.completion(0, 2, 1);
+    expect_errors("double completion", start, 1);
+
+    // Issue the removed l
+    start = model.errors;
+    issue(l, 3);
+    expect_errors("issue after removal", start, 1);
+
+    // Let m go past its completion cycle
+    start = model.errors;
+    model.set_cycle(48);
+    expect_errors("missing completion", start, 1);
+
+    // Read a tag that reset made unknown
+    $display("[selftest] phase 3: reset");
+    model.set_cycle(60);
+    model.reset();
+    model.set_cycle(62);
+    n = make_uop(0, 20, 0, 10, -1, 40);
+    start = model.errors;
+    model.dispatch(n);
+    expect_errors("read of a tag unknown after reset", start, 1);
+    model.set_cycle(63);
+    model.reset();
+    start = model.errors;
+    model.final_check();
+    expect_errors("final check after reset", start, 0);
+    model.report();
+
+    // Run the unlimited-port model on the default build
+    $display("[selftest] phase 4: unlimited-port throughput, seed amber");
+    perf = new(cfg);
+    throughput = perf.run_throughput(20000, seed_of("amber"));
+    repeat_run = perf.run_throughput(20000, seed_of("amber"));
+    $display("[selftest] unlimited-port throughput %.3f micro-ops per cycle", throughput);
+    if (throughput != repeat_run || throughput <= 0.0 || throughput > real'(cfg.issue_width)) begin
+      $display("[selftest] FAIL throughput %.3f then %.3f, expected equal and within 0 to %0d",
+               throughput, repeat_run, cfg.issue_width);
+      failures++;
+    end
+
+    if (failures == 0) $display("[selftest] PASS ref_model_selftest");
+    else $fatal(1, "[selftest] FAIL ref_model_selftest, %0d step(s) failed", failures);
+    $finish;
+  end
+endmodule
