@@ -23,6 +23,7 @@ class pyr_uop;
   int issue_cycle = -1;
   int issue_port = -1;
   int complete_cycle = -1;
+  int complete_lane = -1;
   bit issued;
   bit completed;
   bit removed;
