@@ -6,5 +6,8 @@ rtl/pyr_iq.v
 rtl/pyr_sched.v
 rtl/pyr_arb.v
 rtl/pyr_repair.v
+rtl/pyr_byp_port.v
+rtl/pyr_byp_fill.v
+rtl/pyr_byp_operand.v
 rtl/pyr_byp.v
 rtl/pyr_top.v
