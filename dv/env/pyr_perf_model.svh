@@ -2,10 +2,10 @@
 
 class pyr_perf_model;
   // Workload
-  int workload_threads = 4;
+  int workload_threads;
   int hit_percent = 90;
-  int fill_delay_max = 8;
-  int warmup_cycles = 0;
+  int fill_delay_max = 24;
+  int warmup_cycles = 500;
 
   // Counts of the last run
   int dispatched;
@@ -47,19 +47,20 @@ class pyr_perf_model;
 
   function new(pyr_tb_cfg settings);
     cfg = settings;
+    workload_threads = cfg.threads;
   endfunction
 
   function real run_throughput(int cycles, int unsigned seed);
     int last = warmup_cycles + cycles;
     longint age = 0;
+    int group_queued[8];
     setup(seed, last);
     $display("[perf] unlimited-port run: %0d threads, %0d cycles after %0d of warm-up, seed %0d",
              active_threads(), cycles, warmup_cycles, seed);
 
     for (int cycle = 0; cycle < last; cycle++) begin
       bit any_ready = 0;
-      int group_queued  [];
-      group_queued = new[cfg.issue_width];
+      group_queued = '{default: 0};
       for (int t = 0; t < active_threads(); t++) any_ready |= thread_ready[t];
 
       // Dispatch a full group from the ready threads
@@ -85,7 +86,7 @@ class pyr_perf_model;
       end else if (cycle >= warmup_cycles) begin
         stall_cycles++;
       end
-      foreach (group_queued[port]) port_queued[port] += group_queued[port];
+      for (int port = 0; port < cfg.issue_width; port++) port_queued[port] += group_queued[port];
 
       // Select the oldest eligible entry of each port
       for (int port = 0; port < cfg.issue_width; port++) begin
@@ -213,7 +214,7 @@ class pyr_perf_model;
   endfunction
 
   // Bind to the port of the class with the fewest queued micro-ops, lowest index on a tie
-  local function int bind_port(int cls, int group_queued[]);
+  local function int bind_port(int cls, int group_queued[8]);
     int best = -1;
     for (int port = 0; port < cfg.issue_width; port++) begin
       if (!cfg.port_mask[port][cls]) continue;

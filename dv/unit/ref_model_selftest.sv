@@ -49,6 +49,29 @@ module ref_model_selftest;
     end
   endfunction
 
+  function automatic void check_throughput(string name, bit [23:0] classes, int entries, int cap,
+                                           real expected);
+    pyr_tb_cfg uniform = new();
+    pyr_perf_model perf;
+    real measured;
+    uniform.set_port_classes(classes);
+    uniform.iq_entries = entries;
+    uniform.iq_thread_cap = cap;
+    uniform.lat_alu = 3;
+    uniform.lat_mul = 3;
+    uniform.lat_load = 3;
+    perf = new(uniform);
+    perf.hit_percent = 100;
+    measured = perf.run_throughput(2000, seed_of("basalt"));
+    if (measured == expected) begin
+      $display("[selftest] %s: %.3f micro-ops per cycle as expected", name, measured);
+    end else begin
+      $display("[selftest] FAIL %s: %.3f micro-ops per cycle, expected %.3f", name, measured,
+               expected);
+      failures++;
+    end
+  endfunction
+
   // Hash a seed name into an integer seed
   function automatic int unsigned seed_of(string name);
     int unsigned hash = 32'h811C_9DC5;
@@ -186,8 +209,15 @@ module ref_model_selftest;
     expect_errors("final check after reset", start, 0);
     model.report();
 
+    // Give every port every class at one latency, so each group issues whole
+    $display("[selftest] phase 4: unlimited-port model on hand-computed builds");
+    check_throughput("every port every class", 24'o77777777, 64, 32, 8.0);
+
+    // Shrink the queue to one group, which then waits for its release and the registered ready
+    check_throughput("queue of one group", 24'o77777777, 8, 8, 2.0);
+
     // Run the unlimited-port model on the default build
-    $display("[selftest] phase 4: unlimited-port throughput, seed amber");
+    $display("[selftest] phase 5: unlimited-port throughput on the default build, seed amber");
     perf = new(cfg);
     throughput = perf.run_throughput(20000, seed_of("amber"));
     repeat_run = perf.run_throughput(20000, seed_of("amber"));
