@@ -62,7 +62,7 @@ module ref_model_selftest;
     uniform.lat_load = 3;
     perf = new(uniform);
     perf.hit_percent = 100;
-    measured = perf.run_throughput(2000, seed_of("basalt"));
+    measured = perf.run_throughput(2000, pyr_seed_hash("basalt"));
     if (measured == expected) begin
       $display("[selftest] %s: %.3f micro-ops per cycle as expected", name, measured);
     end else begin
@@ -70,13 +70,6 @@ module ref_model_selftest;
                expected);
       failures++;
     end
-  endfunction
-
-  // Hash a seed name into an integer seed
-  function automatic int unsigned seed_of(string name);
-    int unsigned hash = 32'h811C_9DC5;
-    foreach (name[i]) hash = (hash ^ 32'(name[i])) * 32'h0100_0193;
-    return hash;
   endfunction
 
   initial begin
@@ -219,8 +212,8 @@ module ref_model_selftest;
     // Run the unlimited-port model on the default build
     $display("[selftest] phase 5: unlimited-port throughput on the default build, seed amber");
     perf = new(cfg);
-    throughput = perf.run_throughput(20000, seed_of("amber"));
-    repeat_run = perf.run_throughput(20000, seed_of("amber"));
+    throughput = perf.run_throughput(20000, pyr_seed_hash("amber"));
+    repeat_run = perf.run_throughput(20000, pyr_seed_hash("amber"));
     $display("[selftest] unlimited-port throughput %.3f micro-ops per cycle", throughput);
     if (throughput != repeat_run || throughput <= 0.0 || throughput > real'(cfg.issue_width)) begin
       $display("[selftest] FAIL throughput %.3f then %.3f, expected equal and within 0 to %0d",
