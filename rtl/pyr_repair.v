@@ -79,7 +79,6 @@ module pyr_repair #(
   localparam SINCE_ARB = 1;
   localparam SINCE_READ = 2;
 
-  localparam COUNT_MAX = (1 << COUNT_BITS) - 1;
   localparam LOAD_STAGES = LAT_LOAD - 1;
 
   // The oldest broadcast a kill can reach is that of a latency LAT_MIN
@@ -378,12 +377,11 @@ module pyr_repair #(
 
   // A miss can kill both stages, up to twice the issue width, so the count
   // saturates rather than wrap.
-  wire [COUNT_BITS:0] miss_total = {1'b0, count_ones(
-      kill_miss_read
-  )} + {1'b0, count_ones(
-      kill_miss_arb
-  )};
-  wire [COUNT_BITS-1:0] perf_kill_miss_next = (miss_total > COUNT_MAX) ? COUNT_MAX : miss_total[COUNT_BITS-1:0];
+  wire [COUNT_BITS-1:0] miss_read_count = count_ones(kill_miss_read);
+  wire [COUNT_BITS-1:0] miss_arb_count = count_ones(kill_miss_arb);
+  wire [COUNT_BITS:0] miss_total = {1'b0, miss_read_count} + {1'b0, miss_arb_count};
+  wire [COUNT_BITS-1:0] perf_kill_miss_next =
+      miss_total[COUNT_BITS] ? {COUNT_BITS{1'b1}} : miss_total[COUNT_BITS-1:0];
 
   always @(posedge clk) begin
     if (rst) begin
