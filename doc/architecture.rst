@@ -257,5 +257,57 @@ the slot is free again before the next load of that port can take it.
 Progress guard
 --------------
 
-To be completed with the guard design: its trigger, drain length and the
-resulting ``PROGRESS_BOUND`` formula.
+A micro-op can lose its read ports or write slot to other threads again and
+again. The guard in ``pyr_sched`` gives it one clean pass through the pipeline.
+
+For every thread, ``pyr_sched`` watches the oldest queued micro-op whose
+sources are all settled: ready, free of speculation bits and with no wakeup
+that can still be withdrawn. A micro-op waiting on an unresolved load is never
+watched, so the guard cannot wait on a fill. The watched entry is registered,
+and you can see it on ``guard_watch_valid`` and ``guard_watch_entry``. Each
+thread counts the kills of its watched micro-op and the cycles it has waited.
+Both counts restart whenever the watched entry changes, and every count stops
+while a guard is active. A thread asks for the guard when its watched
+micro-op has been killed ``GUARD_KILLS`` times or has waited ``GUARD_WAIT``
+cycles. Requests are served one at a time in round-robin order.
+
+An active guard (``guard_active``) first drains the pipeline. For ``DRAIN``
+cycles select takes nothing and ``guard_fill_pause`` stops fill claims, so no
+read, write claim or fill claim made before the guard can meet the guarded
+micro-op. Select then takes that micro-op alone. The guard drops, and the turn
+passes to the next thread, when the micro-op leaves the read stage or is
+removed by a flush.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Formula
+     - Default
+   * - ``DRAIN``
+     - ``LAT_MAX - LAT_MIN + TB + 1``
+     - 4
+   * - ``SPAN``, cycles one guard is active at most
+     - ``max(DRAIN, 2) + 3 + TB``
+     - 7
+   * - ``GAP``, idle cycles between two guards of one thread at least
+     - ``min(GUARD_WAIT, 2*GUARD_KILLS - 1)``
+     - 7
+   * - ``PROGRESS_BOUND``
+     - ``2 + GUARD_WAIT + SPAN + (THREADS - 1) * (GUARD_WAIT / GAP + 2) * SPAN``
+     - 304
+
+TB is 1 when ``READ_PORTS`` is 1 and 0 otherwise, and the division rounds
+down. ``DRAIN`` covers the latest write claim of the last group selected
+before the guard, including a two-beat read and the write hold, and the fills
+claimed up to that cycle. The guarded micro-op is selected at most
+``max(DRAIN, 2)`` cycles after the guard starts, because one still in its kill
+window when the guard starts is back in the queue by then.
+
+The bound adds up the worst case. The watched micro-op asks for the guard
+after at most ``GUARD_WAIT`` counting cycles, two cycles after it is first
+watched. While it counts, every other thread can be served at most
+``GUARD_WAIT / GAP + 1`` times, and once it asks, at most one more time. Its
+own guard then brings it to the issue port within ``SPAN`` cycles. Note that
+the bound grows with ``THREADS`` and shrinks as ``GUARD_KILLS`` grows, because
+a thread whose micro-ops are killed quickly can be served again soon.

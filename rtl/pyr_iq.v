@@ -80,7 +80,9 @@ module pyr_iq #(
 
   localparam FREE_GROUP = 8;
   localparam FREE_GROUPS = IQ_ENTRIES / FREE_GROUP;
-  localparam READY_ENTRIES = IQ_THREAD_CAP - ISSUE_WIDTH;
+  localparam [OCCUPANCY_BITS-1:0] READY_ENTRIES =
+      IQ_THREAD_CAP[OCCUPANCY_BITS-1:0] - ISSUE_WIDTH[OCCUPANCY_BITS-1:0];
+  localparam [OCCUPANCY_BITS-1:0] READY_FREE = ISSUE_WIDTH[OCCUPANCY_BITS-1:0];
 
   // Count the set bits below a position
   function [OCCUPANCY_BITS-1:0] count_below;
@@ -443,7 +445,7 @@ module pyr_iq #(
           + {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, alloc_thread[t*COUNT_BITS+:COUNT_BITS]}
           - {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, release_thread[t*COUNT_BITS+:COUNT_BITS]}
           - ((flushed_thread_reg == t[THREAD_BITS-1:0]) ? flushed_total : {OCCUPANCY_BITS{1'b0}});
-      ready_next[t] = (free_count_next >= ISSUE_WIDTH)
+      ready_next[t] = (free_count_next >= READY_FREE)
           & (thread_count_next[t*OCCUPANCY_BITS+:OCCUPANCY_BITS] <= READY_ENTRIES);
     end
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin

@@ -46,6 +46,7 @@ module pyr_sched_guard #(
 
   localparam DRAIN_CYCLES = WRITE_OFFSET_MAX - WRITE_OFFSET_MIN;
   localparam DRAIN_BITS = $clog2(DRAIN_CYCLES + 1);
+  localparam [DRAIN_BITS-1:0] DRAIN_LAST = DRAIN_CYCLES[DRAIN_BITS-1:0] - 1'b1;
   localparam KILL_BITS = $clog2(GUARD_KILLS + 1);
   localparam WAIT_BITS = $clog2(GUARD_WAIT + 1);
   localparam [THREAD_BITS-1:0] LAST_THREAD = THREADS[THREAD_BITS-1:0] - 1'b1;
@@ -158,7 +159,7 @@ module pyr_sched_guard #(
       if (start) begin
         active_reg <= 1'b1;
         draining_reg <= 1'b1;
-        drain_reg <= DRAIN_CYCLES - 1;
+        drain_reg <= DRAIN_LAST;
         thread_reg <= chosen;
         entry_reg <= watch_entry_reg[chosen*ENTRY_BITS+:ENTRY_BITS];
       end else if (drop) begin
