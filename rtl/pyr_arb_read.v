@@ -115,7 +115,7 @@ module pyr_arb_read #(
 
   generate
     for (p = 0; p < OPERANDS; p = p + 1) begin : g_share
-      assign shared[p] = |(share_pair[p*OPERANDS+:OPERANDS] & reader);
+      assign shared[p] = reader[p] & |(share_pair[p*OPERANDS+:OPERANDS] & reader);
     end
   endgenerate
 
