@@ -372,7 +372,7 @@ module pyr_arb #(
         beat_read_next[u] = 1'b0;
       end
 
-      // The bank port was kept free for this read, so OR it in
+      // Add the second-beat read on the port kept free for it
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
         if (beat_bank_hit[u*BANKS+bank]) begin
           index = bank * READ_PORTS;

@@ -160,8 +160,9 @@ module pyr_arb_write #(
       end
 
       // A held claim ranks behind every direct claim of the later column and
-      // behind the older losers of its own column. Those number
-      // direct_sum - WRITE_PORTS, so held_sum is compared with twice that.
+      // behind the older losers of its own column. Those losers number
+      // direct_sum - WRITE_PORTS, which is why held_sum is tested against
+      // 2 * WRITE_PORTS.
       wire [WRITE_COUNT_BITS-1:0] used_here = used_direct[p*WRITE_COUNT_BITS+:WRITE_COUNT_BITS];
       wire [WRITE_COUNT_BITS-1:0] used_later = used_held[p*WRITE_COUNT_BITS+:WRITE_COUNT_BITS];
 
@@ -190,8 +191,10 @@ module pyr_arb_write #(
   //
   // The group's claims go in before its read conflicts are known, to keep the
   // read ranking off the table path. Claims of micro-ops killed for a read
-  // conflict are taken out again a cycle later. The group in between is the
-  // following group, which is always killed, so it never acts on them.
+  // conflict are taken out again a cycle later. The group in between is
+  // normally killed as the following group. If it is not (the loser was
+  // flushed), it sees a free slot as taken, which can cost a hold or a kill
+  // but never grants a write port twice.
   wire [BANKS-1:0] fill_hit;
 
   generate
