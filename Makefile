@@ -14,6 +14,14 @@ SLANG_LINT := slang --std 1364-2005 -Irtl -Werror -q -f rtl/pyr.f --top pyr_top
 
 ELAB_DIR := build/elab
 
+# The queue loops over entry pairs, which passes the default unroll limit of
+# the Yosys slang frontend at 64 entries.
+UNROLL_LIMIT := 100000
+
+# proc leaves a latch on every loop variable and function local that is
+# assigned under a condition. Such latches drive nothing, so opt_clean runs
+# before the latch check and removes only them.
+
 # Yosys splits its command line on spaces and double quotes only, so the
 # shell escape in front of a sized value is removed for it.
 yosys_options = $(subst \',',$(BUILD_$(1)))
@@ -43,9 +51,11 @@ $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 	@mkdir -p $(ELAB_DIR)
 	@echo "elab $*: yosys"
 	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/$*.log -p " \
-	  read_slang --std 1364-2005 -Irtl -f rtl/pyr.f --top pyr_top $(call yosys_options,$*); \
+	  read_slang --std 1364-2005 --unroll-limit=$(UNROLL_LIMIT) -Irtl -f rtl/pyr.f --top pyr_top \
+	    $(call yosys_options,$*); \
 	  hierarchy -check -top pyr_top; \
 	  proc; \
+	  opt_clean; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  flatten; \
 	  opt_clean; \
