@@ -171,7 +171,9 @@ module pyr_sched_bcast #(
     end
   end
 
-  // Drive the lanes
+  // Drive the lanes. A pending broadcast and one from this cycle's select
+  // never fall in the same cycle on one port, so the pending one steers the
+  // mux and keeps the grant off its select input.
   reg [LANES-1:0] lane_valid_all;
   reg [LANES*TAG_BITS-1:0] lane_tag_all;
   reg [LANES*SPEC_BITS-1:0] lane_spec_all;
@@ -184,9 +186,9 @@ module pyr_sched_bcast #(
 
   always @(*) begin
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      if (sel_due[p*DUE_BITS+:DUE_BITS] == 0) begin
-        lane_valid_all[p] = sel_valid[p];
-        lane_record[p] = sel_valid[p] & ~sel_removed[p];
+      if (!pend_live[p*CANCEL_SLOTS]) begin
+        lane_valid_all[p] = sel_valid[p] & (sel_due[p*DUE_BITS+:DUE_BITS] == 0);
+        lane_record[p] = lane_valid_all[p] & ~sel_removed[p];
         lane_tag_all[p*TAG_BITS+:TAG_BITS] = sel_tag[p*TAG_BITS+:TAG_BITS];
         lane_spec_all[p*SPEC_BITS+:SPEC_BITS] = sel_spec[p*SPEC_BITS+:SPEC_BITS];
         lane_thread[p*THREAD_BITS+:THREAD_BITS] = sel_thread[p*THREAD_BITS+:THREAD_BITS];
