@@ -47,7 +47,6 @@ module pyr_arb_write #(
   localparam [SUM_BITS-1:0] SLOTS = WRITE_PORTS[SUM_BITS-1:0];
   localparam [SUM_BITS-1:0] SLOT_PAIR = SLOT_PAIR_VALUE[SUM_BITS-1:0];
   localparam [SUM_BITS-1:0] SUM_ONE = 1;
-  localparam [WRITE_COUNT_BITS-1:0] COUNT_ONE = 1;
 
   // Column a micro-op writes in without the hold
   function [COLUMNS-1:0] direct_column;
@@ -207,24 +206,31 @@ module pyr_arb_write #(
     integer bank;
     integer column;
     integer u;
-    reg [WRITE_COUNT_BITS-1:0] count;
+    reg [SUM_BITS-1:0] count;
+    reg [SUM_BITS-1:0] added;
+    reg [SUM_BITS-1:0] removed;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       for (column = 0; column < COLUMNS; column = column + 1) begin
-        count = {WRITE_COUNT_BITS{1'b0}};
+        count   = {SUM_BITS{1'b0}};
+        added   = {SUM_BITS{1'b0}};
+        removed = {SUM_BITS{1'b0}};
         if (column + 1 < COLUMNS) begin
-          count = table_reg[(bank*COLUMNS+column+1)*WRITE_COUNT_BITS+:WRITE_COUNT_BITS];
+          count[WRITE_COUNT_BITS-1:0] =
+              table_reg[(bank*COLUMNS+column+1)*WRITE_COUNT_BITS+:WRITE_COUNT_BITS];
           for (u = 0; u < ISSUE_WIDTH; u = u + 1) begin
             if (undo[u] & claim_reg[(u*BANKS+bank)*COLUMNS+column+1]) begin
-              count = count - COUNT_ONE;
+              removed = removed + SUM_ONE;
             end
             if (claim_next[(u*BANKS+bank)*COLUMNS+column+1]) begin
-              count = count + COUNT_ONE;
+              added = added + SUM_ONE;
             end
           end
         end else if (fill_hit[bank]) begin
-          count = COUNT_ONE;
+          count = SUM_ONE;
         end
-        table_next[(bank*COLUMNS+column)*WRITE_COUNT_BITS+:WRITE_COUNT_BITS] = count;
+        count = count + added - removed;
+        table_next[(bank*COLUMNS+column)*WRITE_COUNT_BITS+:WRITE_COUNT_BITS] =
+            count[WRITE_COUNT_BITS-1:0];
       end
     end
   end
