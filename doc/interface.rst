@@ -12,7 +12,7 @@ structure is described in :doc:`architecture`.
 The block has one clock (``clk``) and one synchronous, active-high reset
 (``rst``). Every output is driven from a register, except the issue-port
 operands, which pass through the issue-stage bypass mux from the result ports
-of the same cycle. The block has no software-visible registers, so no register
+of the same cycle, and the two ready outputs, which are gated by ``rst``. The block has no software-visible registers, so no register
 header is supplied.
 
 Parameters
@@ -483,9 +483,11 @@ Reset
 -----
 
 Reset removes every micro-op and every fill. While ``rst`` is high the block
-accepts no dispatch and no fill (``s_disp_ready`` and ``s_fill_ready`` are low),
-and drives no issue, completion or event. Both ready outputs rise in the second
-cycle after ``rst`` falls, because they are registered. After reset the queue
+accepts no dispatch and no fill, and drives no issue, completion or event after
+the first reset cycle. ``s_disp_ready`` and ``s_fill_ready`` are registered and
+also gated by ``rst``, so they are low in every cycle in which ``rst`` is high,
+including the first. This gate is the only path from ``rst`` to an output. Both
+ready outputs rise in the second cycle after ``rst`` falls. After reset the queue
 is empty and every tag is treated as ready. The register values themselves are
 not reset, so the renamer must write a tag before any micro-op reads it.
 
