@@ -101,8 +101,8 @@ build_one() {
   mapfile -t gopts <<< "$options"
   [ -n "${gopts[0]:-}" ] || gopts=()
   echo "build $build: start ${gopts[*]}"
-  if verilator --binary --timing --assert -O2 -CFLAGS -O2 -j 2 --timescale 1ns/1ps \
-      --x-initial unique --x-assign unique --top-module pyr_tb_top \
+  if verilator --binary --timing --assert -MAKEFLAGS OPT_FAST=-O2 -j 2 --timescale 1ns/1ps \
+      --x-initial unique --x-assign unique --top-module pyr_tb_top +1364-2005ext+v \
       -Irtl -Idv/env -Idv/tests -Idv/checkers "${gopts[@]}" "${sources[@]}" \
       --Mdir "$dir/obj" -o ../Vpyr_tb > "$dir/build.log" 2>&1; then
     echo "build $build: done in $((SECONDS - start)) s"
@@ -146,7 +146,7 @@ run_one() {
   if [ $code -eq 124 ]; then
     echo "fail time-out after $test_timeout s" > "$verdict"
   elif [ $code -ne 0 ]; then
-    echo "fail exit code $code, $(grep -m1 -E 'error|ERROR|FAIL' "$log" | cut -c1-160)" > "$verdict"
+    echo "fail exit code $code, $(grep -m1 -E 'error:|ERROR|^FAIL' "$log" | cut -c1-160)" > "$verdict"
   elif ! grep -qx "PASS $label" "$log"; then
     echo "fail no PASS line" > "$verdict"
   else

@@ -151,6 +151,9 @@ class pyr_tb_env;
 
   bit finished;
 
+  // Print every event when +trace is given
+  bit trace;
+
   function new(pyr_tb_cfg cfg, virtual pyr_tb_if vif);
     this.cfg = cfg;
     this.vif = vif;
@@ -167,6 +170,7 @@ class pyr_tb_env;
     void'($value$plusargs("build=%s", build_name));
     void'($value$plusargs("seed=%s", seed_name));
     void'($value$plusargs("cycles=%d", run_cycles));
+    trace = $test$plusargs("trace");
     seed = pyr_seed_hash(seed_name);
     cycle_limit = 4 * run_cycles + 20000;
   endfunction
@@ -513,6 +517,7 @@ class pyr_tb_env;
     end
 
     // Completion, issue, load resolution, fill, flush, dispatch
+    if (trace) show_cycle(slots, resolved, fill, flush);
     if (live_outputs) begin
       for (int lane = 0; lane <= 2 * cfg.issue_width; lane++) begin
         if (cmpl_valid[lane]) ref_model.completion(lane, cmpl_thread[lane], cmpl_rob[lane]);
@@ -535,7 +540,7 @@ class pyr_tb_env;
     end
     foreach (slots[i]) begin
       slots[i].dispatch_cycle = cycle;
-      if (flush == null || slots[i].thread != flush.thread) ref_model.dispatch(slots[i]);
+      ref_model.dispatch(slots[i]);
     end
     if (group != null) begin
       group.dispatch_cycle = cycle;
@@ -571,14 +576,71 @@ class pyr_tb_env;
 
     // Watchdog
     if (rename.outstanding() == 0 || rst_now) last_progress = cycle;
-    if (cycle - last_progress > hang_limit)
+    if (cycle - last_progress > hang_limit) begin
+      show_outstanding();
       fail_now($sformatf("no completion for %0d cycles with %0d micro-ops outstanding", hang_limit,
                          rename.outstanding()));
+    end
     if (cycle > cycle_limit) fail_now($sformatf("cycle limit %0d reached", cycle_limit));
     if (error_count() >= error_limit) fail_now($sformatf("%0d errors", error_count()));
 
     ->cycle_end;
   endtask
+
+  // Event trace of one cycle
+  function void show_cycle(pyr_uop slots[$], pyr_load_op resolved[8], pyr_load_op fill,
+                           pyr_flush_request flush);
+    for (int lane = 0; lane <= 2 * cfg.issue_width; lane++) begin
+      if (cmpl_valid[lane])
+        $display("[trace] %0d complete lane %0d t%0d rob 0x%0h", cycle, lane, cmpl_thread[lane],
+                 cmpl_rob[lane]);
+    end
+    for (int p = 0; p < cfg.issue_width; p++) begin
+      if (issue_valid[p])
+        $display("[trace] %0d issue port %0d t%0d rob 0x%0h cls %0d dest %0d/%0d", cycle, p,
+                 issue_thread[p], issue_rob[p], issue_class[p], issue_dest_valid[p],
+                 issue_dest_tag[p]);
+    end
+    for (int n = 0; n < cfg.load_ports; n++) begin
+      if (resolved[n] != null)
+        $display("[trace] %0d resolve load %0d t%0d rob 0x%0h hit %0d", cycle, n,
+                 resolved[n].thread, resolved[n].rob, resolved[n].hit);
+    end
+    if (fill != null)
+      $display("[trace] %0d fill t%0d rob 0x%0h tag %0d ready %0d", cycle, fill.thread, fill.rob,
+               fill.tag, fill_ready);
+    if (flush != null)
+      $display("[trace] %0d flush t%0d rob 0x%0h", cycle, flush.thread, flush.rob);
+    foreach (slots[i]) $display("[trace] %0d dispatch slot %0d %s", cycle, i, slots[i].describe());
+  endfunction
+
+  // List the oldest incomplete micro-ops of each thread
+  function void show_outstanding();
+    for (int t = 0; t < cfg.threads; t++) begin
+      int shown = 0;
+      foreach (rename.rob_list[t][i]) begin
+        pyr_uop u = rename.rob_list[t][i];
+        if (u.completed) continue;
+        $display("[env] outstanding: %s dispatched %0d issued %0d on port %0d, load hit %0d",
+                 u.describe(), u.dispatch_cycle, u.issue_cycle, u.issue_port, u.load_hit);
+        for (int s = 0; s < 2; s++) begin
+          pyr_uop source;
+          if (!u.src_valid[s]) continue;
+          source = rename.producer[u.src_tag[s]];
+          if (source == null) $display("[env]   source %0d: tag %0d holds a value", s, u.src_tag[s]);
+          else
+            $display("[env]   source %0d: ready bit %0d, producer %s %s", s, u.src_ready[s],
+                     source.describe(), source.completed ? "completed" : "not completed");
+        end
+        if (++shown == 4) break;
+      end
+    end
+    if (loads.offered != null)
+      $display("[env] outstanding: fill on offer for t%0d rob 0x%0h", loads.offered.thread,
+               loads.offered.rob);
+    $display("[env] outstanding: %0d fills waiting, %0d resolutions due", loads.fills.size(),
+             loads.resolutions.size());
+  endfunction
 
   // Stop at once with a failure
   function void fail_now(string text);
@@ -647,6 +709,7 @@ class pyr_tb_env;
     if (error_count() == 0) begin
       $display("PASS %s", run_label());
       $finish;
+      return;
     end
     $display("FAIL %s (%0d errors)", run_label(), error_count());
     $fatal(1, "test failed");

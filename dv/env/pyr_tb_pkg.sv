@@ -15,5 +15,6 @@ package pyr_tb_pkg;
   `include "pyr_tb_env.svh"
   `include "pyr_test_base.svh"
   `include "pyr_test_traffic.svh"
+  `include "pyr_tests.svh"
   `include "pyr_test_select.svh"
 endpackage

@@ -127,6 +127,13 @@ class pyr_test_base;
     env.wait_idle();
   endtask
 
+  // Stop random traffic and flushes, then wait until idle
+  task drain();
+    traffic(0);
+    random_flushes(0);
+    env.wait_idle();
+  endtask
+
   // Random traffic and flushes
   function void traffic(bit enabled);
     env.traffic.enabled = enabled;
@@ -135,6 +142,15 @@ class pyr_test_base;
   function void random_flushes(bit enabled, int per_mille = 20);
     env.flush_enabled = enabled;
     env.flush_per_mille = per_mille;
+  endfunction
+
+  // Let the command line override the traffic knobs of a test
+  function void apply_overrides();
+    int value;
+    if ($value$plusargs("hide_ready=%d", value)) env.traffic.hide_ready_percent = value;
+    if ($value$plusargs("flush_rate=%d", value)) env.flush_per_mille = value;
+    if ($value$plusargs("hit=%d", value)) env.loads.hit_percent = value;
+    if ($value$plusargs("fill_delay=%d", value)) env.loads.fill_delay_max = value;
   endfunction
 
   // Outcome

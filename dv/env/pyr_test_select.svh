@@ -22,6 +22,6 @@ function automatic pyr_test_base pyr_create_test(string name, pyr_tb_env env);
       pyr_test_throughput_random_dest test = new(env);
       return test;
     end
-    default: return null;
+    default: return pyr_directed_test(name, env);
   endcase
 endfunction

@@ -11,6 +11,7 @@ class pyr_test_random extends pyr_test_base;
 
   virtual task run();
     configure();
+    apply_overrides();
     traffic(1);
     phase($sformatf("random traffic for %0d cycles", env.run_cycles));
     for (int done = 0; done < env.run_cycles; done += 1000) begin
@@ -50,13 +51,14 @@ class pyr_test_reset_traffic extends pyr_test_random;
   virtual task run();
     int slice = env.run_cycles / (resets + 1);
     configure();
+    apply_overrides();
     traffic(1);
     for (int r = 0; r < resets; r++) begin
       int length = $urandom_range(5, 2);
       wait_cycles($urandom_range(slice, slice / 2));
 
       // Wait for a fill on offer and micro-ops in flight
-      while (env.loads.offered == null || env.rename.outstanding() < cfg.issue_width)
+      while (env.loads.fills.size() == 0 || env.rename.outstanding() < cfg.issue_width)
         wait_cycles(1);
       phase($sformatf("reset %0d for %0d cycles with %0d micro-ops and %0d loads outstanding",
                       r + 1, length, env.rename.outstanding(), env.loads.pending()));
@@ -86,7 +88,9 @@ class pyr_test_throughput extends pyr_test_base;
     real measured;
     real expected;
     real gap;
+    string policy = "bank-rotating";
     configure();
+    if (env.rename.random_dest) policy = "random";
 
     // Independent micro-ops, every source committed, full groups
     env.traffic.committed_sources = 1;
@@ -98,7 +102,7 @@ class pyr_test_throughput extends pyr_test_base;
     env.loads.hit_percent = 90;
     random_flushes(0);
     phase($sformatf("throughput workload, %s destinations, %0d warm-up and %0d measured cycles",
-                    env.rename.random_dest ? "random" : "bank-rotating", warmup, env.run_cycles));
+                    policy, warmup, env.run_cycles));
     traffic(1);
     wait_cycles(warmup);
     env.open_window();
@@ -109,6 +113,9 @@ class pyr_test_throughput extends pyr_test_base;
 
     phase("running the unlimited-port model");
     model = new(cfg);
+    model.warmup_cycles = warmup;
+    model.hit_percent = env.loads.hit_percent;
+    model.fill_delay_max = env.loads.fill_delay_max;
     expected = model.run_throughput(env.run_cycles, env.seed);
     measured = env.window.per_cycle();
     gap = (expected > 0.0) ? 100.0 * (expected - measured) / expected : 100.0;
