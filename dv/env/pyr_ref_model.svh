@@ -56,6 +56,18 @@ class pyr_ref_uop;
     if (issued) return $sformatf("issued at cycle %0d on port %0d", issue_cycle, port);
     return $sformatf("dispatched at cycle %0d, not issued", dispatch_cycle);
   endfunction
+
+  // Describe where each source of a waiting micro-op gets its value
+  function string sources();
+    string text = "";
+    for (int s = 0; s < 2; s++) begin
+      if (!src_valid[s]) continue;
+      text = {text, $sformatf(", source %0d tag %0d ", s, src_tag[s])};
+      if (issued || producer[s] == null) text = {text, "from the file"};
+      else text = {text, "from ", producer[s].name(), " ", producer[s].state()};
+    end
+    return text;
+  endfunction
 endclass
 
 class pyr_ref_model;
@@ -448,7 +460,12 @@ class pyr_ref_model;
     int left = 0;
     foreach (live[key]) begin
       left++;
-      fail({live[key].name(), " neither completed nor removed, ", live[key].state()});
+      fail({
+           live[key].name(),
+           " neither completed nor removed, ",
+           live[key].state(),
+           live[key].sources()
+           });
     end
     $display("[ref] cycle %0d: final check, %0d micro-ops left in flight", cycle, left);
   endfunction
