@@ -261,8 +261,10 @@ class pyr_rename;
         release_tag(u.dest_tag);
       end
       removed.push_back(u);
+
+      // Reuse ROB ids from the oldest removed micro-op on
+      rob_next[thread] = u.rob;
     end
-    rob_next[thread] = cfg.rob_next(rob);
   endfunction
 
   // ROB id a flush may name without removing a prologue micro-op, choosing

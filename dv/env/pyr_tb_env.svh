@@ -516,6 +516,13 @@ class pyr_tb_env;
       issue_operand[p][1] = vif.issue_operand[p][1];
     end
 
+    // Both ready outputs are gated by rst, from the first reset cycle on
+    if (rst_now) begin
+      bit any_ready = vif.fill_ready;
+      for (int t = 0; t < cfg.threads; t++) any_ready |= vif.disp_ready[t];
+      if (any_ready) error("s_disp_ready or s_fill_ready high while rst is high");
+    end
+
     // Completion, issue, load resolution, fill, flush, dispatch
     if (trace) show_cycle(slots, resolved, fill, flush);
     if (live_outputs) begin
