@@ -347,16 +347,28 @@ A source is ready at dispatch when the renamer says so, when its value has
 been written or is sure to be written, or when its producer has already woken
 dependents in the queue. A source that names the destination of a lower slot in
 the same group is never ready at dispatch, whatever its ready bit. A source
-with its valid bit low needs no value. The renamer must give every valid source
-a tag that either holds a written value or is the destination of a micro-op
-dispatched earlier and not removed by a flush.
+with its valid bit low needs no value.
+
+The renamer must keep these rules, which the block relies on:
+
+* Every valid source names a tag that holds a written value or is the
+  destination of an earlier micro-op of the same thread that has not been
+  removed by a flush. Threads never read each other's tags.
+* A tag is not given to a new destination while an earlier writer of it is
+  still in the block, except after that writer is removed by a flush.
+* ROB ids of one thread in the block are distinct, and a thread never has more
+  micro-ops in flight than its ROB id space without the wrap bit can number.
+* A source ready bit may be set from the cycle in which the producer's
+  completion is reported.
 
 Issue and results
 -----------------
 
 Each micro-op is bound at dispatch to the issue port of its class that has the
 fewest queued micro-ops, counting the lower slots of its own group, with the
-lowest port index winning a tie. A micro-op appears on its issue port exactly
+lowest port index winning a tie. A queued micro-op is one whose queue entry is
+allocated, which lasts from dispatch to the end of its read stage without a
+kill. A micro-op appears on its issue port exactly
 once, unless a flush removes it first. Its operands are the values its source
 tags hold once their producers have written them. Both operands of a micro-op
 that names one tag twice carry that tag's value.
@@ -379,16 +391,18 @@ the value follows on the issue port's result lane at X + ``LAT_LOAD``. On a
 miss no result follows; the load unit instead offers a fill on the fill port
 with the load's thread, ROB id, destination tag and value, no earlier than
 X + ``LAT_LOAD``. A missed load completes when its fill is written, on the fill
-completion lane. A hit or miss presented for a load that the block has removed
+completion lane. A load without a destination that misses still gets a fill,
+whose tag is ignored. A hit or miss presented for a load that the block has removed
 is ignored.
 
 A fill is taken in a cycle where ``s_fill_valid`` and ``s_fill_ready`` are both
-high. The block takes at most one fill per cycle and keeps up to two. It writes
-a fill ``4 + LAT_MAX + TB`` cycles after the cycle it claims a write slot
-for it, at the earliest one cycle after the fill is taken, where ``LAT_MAX`` is
-the largest class latency and TB is 1 when ``READ_PORTS`` is 1 and 0 otherwise.
-Claims pause while the progress guard drains the pipeline, which is the only
-time ``s_fill_ready`` can stay low with fewer than two fills held.
+high. The block takes at most one fill per cycle and keeps up to two, oldest
+first. The oldest held fill claims a write slot in the cycle after it is taken
+or after the fill ahead of it claimed, unless the progress guard is draining
+the pipeline, and is written ``4 + LAT_MAX + TB`` cycles after its claim, where
+``LAT_MAX`` is the largest class latency and TB is 1 when ``READ_PORTS`` is 1
+and 0 otherwise. Its tag is broadcast to waiting micro-ops four cycles before
+the write, and the fill completes in the cycle after the write.
 
 Flush
 -----
