@@ -1,0 +1,42 @@
+// Checker binds
+
+`define PYR_CHECK_PARAMS \
+    .THREADS(THREADS), \
+    .PREGS(PREGS), \
+    .BANKS(BANKS), \
+    .READ_PORTS(READ_PORTS), \
+    .WRITE_PORTS(WRITE_PORTS), \
+    .ISSUE_WIDTH(ISSUE_WIDTH), \
+    .DATA_BITS(DATA_BITS), \
+    .IQ_ENTRIES(IQ_ENTRIES), \
+    .IQ_THREAD_CAP(IQ_THREAD_CAP), \
+    .LAT_ALU(LAT_ALU), \
+    .LAT_MUL(LAT_MUL), \
+    .LAT_LOAD(LAT_LOAD), \
+    .BYPASS_SKIP(BYPASS_SKIP), \
+    .READ_SHARE(READ_SHARE), \
+    .PORT_CLASSES(PORT_CLASSES), \
+    .ROB_BITS(ROB_BITS), \
+    .OP_BITS(OP_BITS), \
+    .GUARD_KILLS(GUARD_KILLS), \
+    .GUARD_WAIT(GUARD_WAIT)
+
+// Port handshakes, issue and completion
+bind pyr_top pyr_top_chk #(`PYR_CHECK_PARAMS) u_top_chk (.*);
+
+// Fill buffer, claims and fill-lane writes
+bind pyr_top pyr_fill_chk #(`PYR_CHECK_PARAMS) u_fill_chk (.*);
+
+// Writes only for micro-ops past their read stage
+bind pyr_top pyr_write_chk #(`PYR_CHECK_PARAMS) u_write_chk (.*);
+
+// Progress of each thread's watched micro-op
+bind pyr_top pyr_progress_chk #(`PYR_CHECK_PARAMS) u_progress_chk (.*);
+
+// Bank read ports of the read stage
+bind pyr_arb pyr_bank_read_chk #(`PYR_CHECK_PARAMS) u_bank_read_chk (.*);
+
+// Bank write ports
+bind pyr_top pyr_bank_write_chk #(`PYR_CHECK_PARAMS) u_bank_write_chk (.*);
+
+`undef PYR_CHECK_PARAMS

@@ -1,0 +1,94 @@
+// Progress bound checker
+
+`include "pyr_chk_macros.svh"
+
+module pyr_progress_chk #(
+    parameter THREADS = 4,
+    parameter PREGS = 512,
+    parameter BANKS = 16,
+    parameter READ_PORTS = 4,
+    parameter WRITE_PORTS = 2,
+    parameter ISSUE_WIDTH = 8,
+    parameter DATA_BITS = 64,
+    parameter IQ_ENTRIES = 64,
+    parameter IQ_THREAD_CAP = 32,
+    parameter LAT_ALU = 1,
+    parameter LAT_MUL = 3,
+    parameter LAT_LOAD = 4,
+    parameter BYPASS_SKIP = 1,
+    parameter READ_SHARE = 1,
+    parameter [3*ISSUE_WIDTH-1:0] PORT_CLASSES = 24'o44211111,
+    parameter ROB_BITS = 8,
+    parameter OP_BITS = 8,
+    parameter GUARD_KILLS = 4,
+    parameter GUARD_WAIT = 64
+) (
+    input wire clk,
+    input wire rst,
+
+    // Progress guard
+    input wire [THREADS-1:0] guard_watch_valid,
+    input wire [THREADS*$clog2(IQ_ENTRIES)-1:0] guard_watch_entry,
+
+    // Read stage
+    input wire [ISSUE_WIDTH-1:0] rd_pass,
+    input wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] rd_entry
+);
+
+  `include "pyr_defs.vh"
+
+  // Progress bound of the guard
+  localparam DRAIN = LAT_MAX - LAT_MIN + TWO_BEAT + 1;
+  localparam SPAN = ((DRAIN > 2) ? DRAIN : 2) + 3 + TWO_BEAT;
+  localparam GAP = (GUARD_WAIT < 2 * GUARD_KILLS - 1) ? GUARD_WAIT : 2 * GUARD_KILLS - 1;
+  localparam PROGRESS_BOUND = 2 + GUARD_WAIT + SPAN + (THREADS - 1) * (GUARD_WAIT / GAP + 2) * SPAN;
+  localparam WAIT_BITS = $clog2(PROGRESS_BOUND + 1) + 1;
+
+  // Cycles each thread's watched micro-op has waited
+  logic [THREADS-1:0] watch_q;
+  logic [THREADS*ENTRY_BITS-1:0] entry_q;
+
+  for (genvar t = 0; t < THREADS; t++) begin : g_thread
+    logic [ENTRY_BITS-1:0] entry;
+    logic passed;
+    logic same;
+    logic [WAIT_BITS-1:0] wait_reg;
+
+    assign entry = guard_watch_entry[t*ENTRY_BITS+:ENTRY_BITS];
+    assign same  = watch_q[t] && entry_q[t*ENTRY_BITS+:ENTRY_BITS] == entry;
+
+    always_comb begin
+      passed = 1'b0;
+      for (int p = 0; p < ISSUE_WIDTH; p++) begin
+        if (rd_pass[p] && rd_entry[p*ENTRY_BITS+:ENTRY_BITS] == entry) passed = 1'b1;
+      end
+    end
+
+    // Restart the count when the watch moves, drops or passes
+    always_ff @(posedge clk) begin
+      if (rst || !guard_watch_valid[t] || passed) begin
+        wait_reg <= '0;
+      end else if (!same) begin
+        wait_reg <= WAIT_BITS'(1);
+      end else if (wait_reg <= WAIT_BITS'(PROGRESS_BOUND)) begin
+        wait_reg <= wait_reg + 1'b1;
+      end
+    end
+
+    // Stop one cycle early, because the watch register shows a micro-op one
+    // cycle after it becomes the oldest settled one and the bound ends at the
+    // issue port, one cycle after the read stage.
+    `PYR_ASSERT(progress_bound, guard_watch_valid[t] && same,
+                wait_reg < WAIT_BITS'(PROGRESS_BOUND - 1))
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      watch_q <= '0;
+    end else begin
+      watch_q <= guard_watch_valid;
+    end
+    entry_q <= guard_watch_entry;
+  end
+
+endmodule

@@ -1,0 +1,239 @@
+// Top-level port checker
+
+`include "pyr_chk_macros.svh"
+
+module pyr_top_chk #(
+    parameter THREADS = 4,
+    parameter PREGS = 512,
+    parameter BANKS = 16,
+    parameter READ_PORTS = 4,
+    parameter WRITE_PORTS = 2,
+    parameter ISSUE_WIDTH = 8,
+    parameter DATA_BITS = 64,
+    parameter IQ_ENTRIES = 64,
+    parameter IQ_THREAD_CAP = 32,
+    parameter LAT_ALU = 1,
+    parameter LAT_MUL = 3,
+    parameter LAT_LOAD = 4,
+    parameter BYPASS_SKIP = 1,
+    parameter READ_SHARE = 1,
+    parameter [3*ISSUE_WIDTH-1:0] PORT_CLASSES = 24'o44211111,
+    parameter ROB_BITS = 8,
+    parameter OP_BITS = 8,
+    parameter GUARD_KILLS = 4,
+    parameter GUARD_WAIT = 64
+) (
+    input wire clk,
+    input wire rst,
+
+    // Dispatch
+    input wire [ISSUE_WIDTH-1:0] s_disp_valid,
+    input wire [THREADS-1:0] s_disp_ready,
+    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_disp_thread,
+    input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
+    input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
+
+    // Issue ports
+    input wire [ISSUE_WIDTH-1:0] m_issue_valid,
+    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_issue_thread,
+    input wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
+    input wire [ISSUE_WIDTH*2-1:0] m_issue_class,
+
+    // Flush
+    input wire s_flush_valid,
+    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [ROB_BITS-1:0] s_flush_rob,
+
+    // Completion
+    input wire [2*ISSUE_WIDTH:0] m_cmpl_valid,
+    input wire [(2*ISSUE_WIDTH+1)*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_cmpl_thread,
+    input wire [(2*ISSUE_WIDTH+1)*ROB_BITS-1:0] m_cmpl_rob,
+
+    // Performance events
+    input wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_selected,
+    input wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_read,
+    input wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_write,
+    input wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_group,
+    input wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_miss,
+    input wire perf_guard
+);
+
+  `include "pyr_defs.vh"
+  `include "pyr_chk_functions.svh"
+
+  localparam ROB_IDS = 1 << ROB_BITS;
+  localparam MICRO_OPS = THREADS * ROB_IDS;
+
+  // Fields of each slot, port and lane
+  logic [THREAD_BITS-1:0] disp_thread[ISSUE_WIDTH];
+  logic [ROB_BITS-1:0] disp_rob[ISSUE_WIDTH];
+  logic [CLASS_BITS-1:0] disp_class[ISSUE_WIDTH];
+  logic [THREAD_BITS-1:0] issue_thread[ISSUE_WIDTH];
+  logic [ROB_BITS-1:0] issue_rob[ISSUE_WIDTH];
+  logic [CLASS_BITS-1:0] issue_class[ISSUE_WIDTH];
+  logic [THREAD_BITS-1:0] cmpl_thread[COMPLETION_LANES];
+  logic [ROB_BITS-1:0] cmpl_rob[COMPLETION_LANES];
+
+  always_comb begin
+    for (int p = 0; p < ISSUE_WIDTH; p++) begin
+      disp_thread[p] = s_disp_thread[p*THREAD_BITS+:THREAD_BITS];
+      disp_rob[p] = s_disp_rob[p*ROB_BITS+:ROB_BITS];
+      disp_class[p] = s_disp_class[p*CLASS_BITS+:CLASS_BITS];
+      issue_thread[p] = m_issue_thread[p*THREAD_BITS+:THREAD_BITS];
+      issue_rob[p] = m_issue_rob[p*ROB_BITS+:ROB_BITS];
+      issue_class[p] = m_issue_class[p*CLASS_BITS+:CLASS_BITS];
+    end
+    for (int k = 0; k < COMPLETION_LANES; k++) begin
+      cmpl_thread[k] = m_cmpl_thread[k*THREAD_BITS+:THREAD_BITS];
+      cmpl_rob[k] = m_cmpl_rob[k*ROB_BITS+:ROB_BITS];
+    end
+  end
+
+  // Event counts, all of which stay zero in reset
+  logic [5*COUNT_BITS:0] perf_events;
+
+  assign perf_events = {
+    perf_selected, perf_kill_read, perf_kill_write, perf_kill_group, perf_kill_miss, perf_guard
+  };
+
+  // Reset history
+  //
+  // Start it clear, so that the first cycle is not taken for one that follows
+  // a reset cycle.
+  logic rst_q1 = 1'b0;
+  logic rst_q2 = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_q1 <= rst;
+    rst_q2 <= rst_q1;
+  end
+
+  // Live and issued micro-ops, one bit per thread and ROB id
+  logic [MICRO_OPS-1:0] live_reg;
+  logic [MICRO_OPS-1:0] live_next;
+  logic [MICRO_OPS-1:0] issued_reg;
+  logic [MICRO_OPS-1:0] issued_next;
+
+  function automatic int unsigned micro_op(input logic [THREAD_BITS-1:0] thread,
+                                           input logic [ROB_BITS-1:0] rob);
+    return (int'(thread) < THREADS) ? int'(thread) * ROB_IDS + int'(rob) : 0;
+  endfunction
+
+  // Apply completions, issues, dispatches, then the flush
+  always_comb begin
+    live_next   = live_reg;
+    issued_next = issued_reg;
+
+    for (int k = 0; k < COMPLETION_LANES; k++) begin
+      if (m_cmpl_valid[k]) live_next[micro_op(cmpl_thread[k], cmpl_rob[k])] = 1'b0;
+    end
+
+    for (int p = 0; p < ISSUE_WIDTH; p++) begin
+      if (m_issue_valid[p]) issued_next[micro_op(issue_thread[p], issue_rob[p])] = 1'b1;
+    end
+
+    for (int p = 0; p < ISSUE_WIDTH; p++) begin
+      if (s_disp_valid[p]) begin
+        live_next[micro_op(disp_thread[p], disp_rob[p])]   = 1'b1;
+        issued_next[micro_op(disp_thread[p], disp_rob[p])] = 1'b0;
+      end
+    end
+
+    if (s_flush_valid && int'(s_flush_thread) < THREADS) begin
+      for (int r = 0; r < ROB_IDS; r++) begin
+        if (rob_younger(ROB_BITS'(r), s_flush_rob)) begin
+          live_next[int'(s_flush_thread)*ROB_IDS+r] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      live_reg   <= '0;
+      issued_reg <= '0;
+    end else begin
+      live_reg   <= live_next;
+      issued_reg <= issued_next;
+    end
+  end
+
+  // Check ready and quiet outputs around reset
+  //
+  // The registered outputs still show the cycle before a reset in its first
+  // cycle, so they are checked from the cycle after, and ready from the first.
+  `PYR_ASSERT_RESET(disp_ready_in_reset, rst || rst_q1, s_disp_ready == '0)
+  `PYR_ASSERT_RESET(disp_ready_after_reset, !rst && !rst_q1 && rst_q2, &s_disp_ready)
+  `PYR_ASSERT_RESET(issue_quiet_in_reset, rst_q1, m_issue_valid == '0)
+  `PYR_ASSERT_RESET(cmpl_quiet_in_reset, rst_q1, m_cmpl_valid == '0)
+  `PYR_ASSERT_RESET(perf_quiet_in_reset, rst_q1, perf_events == '0)
+
+  // Check dispatch slots
+  for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_slot
+    logic completing;
+    logic live;
+
+    assign live = live_reg[micro_op(disp_thread[p], disp_rob[p])];
+
+    always_comb begin
+      completing = 1'b0;
+      for (int k = 0; k < COMPLETION_LANES; k++) begin
+        if (m_cmpl_valid[k] && cmpl_thread[k] == disp_thread[p] && cmpl_rob[k] == disp_rob[p]) begin
+          completing = 1'b1;
+        end
+      end
+    end
+
+    `PYR_ASSUME(env_disp_ready, s_disp_valid[p],
+                int'(disp_thread[p]) < THREADS && s_disp_ready[disp_thread[p]])
+    `PYR_ASSUME(env_disp_class, s_disp_valid[p], disp_class[p] <= CLASS_LOAD)
+    `PYR_ASSUME(env_disp_rob_free, s_disp_valid[p], !live || completing)
+
+    for (genvar q = p + 1; q < ISSUE_WIDTH; q++) begin : g_pair
+      `PYR_ASSUME(env_disp_distinct, s_disp_valid[p] && s_disp_valid[q],
+                  disp_thread[p] != disp_thread[q] || disp_rob[p] != disp_rob[q])
+    end
+  end
+
+  // Check issue ports
+  for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_port
+    localparam [MASK_BITS-1:0] PORT_MASK = PORT_CLASSES[p*MASK_BITS+:MASK_BITS];
+    logic known;
+    logic live;
+    logic issued;
+
+    assign known  = int'(issue_thread[p]) < THREADS;
+    assign live   = live_reg[micro_op(issue_thread[p], issue_rob[p])];
+    assign issued = issued_reg[micro_op(issue_thread[p], issue_rob[p])];
+
+    `PYR_ASSERT(issue_on_class_port, m_issue_valid[p],
+                issue_class[p] <= CLASS_LOAD && PORT_MASK[issue_class[p]])
+    `PYR_ASSERT(issue_live, m_issue_valid[p], known && live)
+    `PYR_ASSERT(issue_once, m_issue_valid[p], !issued)
+
+    for (genvar q = p + 1; q < ISSUE_WIDTH; q++) begin : g_pair
+      `PYR_ASSERT(issue_distinct, m_issue_valid[p] && m_issue_valid[q],
+                  issue_thread[p] != issue_thread[q] || issue_rob[p] != issue_rob[q])
+    end
+  end
+
+  // Check completion lanes
+  for (genvar k = 0; k < COMPLETION_LANES; k++) begin : g_lane
+    logic known;
+    logic live;
+    logic issued;
+
+    assign known  = int'(cmpl_thread[k]) < THREADS;
+    assign live   = live_reg[micro_op(cmpl_thread[k], cmpl_rob[k])];
+    assign issued = issued_reg[micro_op(cmpl_thread[k], cmpl_rob[k])];
+
+    `PYR_ASSERT(cmpl_live, m_cmpl_valid[k], known && live)
+    `PYR_ASSERT(cmpl_issued, m_cmpl_valid[k], issued)
+
+    for (genvar j = k + 1; j < COMPLETION_LANES; j++) begin : g_pair
+      `PYR_ASSERT(cmpl_distinct, m_cmpl_valid[k] && m_cmpl_valid[j],
+                  cmpl_thread[k] != cmpl_thread[j] || cmpl_rob[k] != cmpl_rob[j])
+    end
+  end
+
+endmodule
