@@ -471,8 +471,11 @@ module pyr_iq #(
     end
   end
 
+  // Gate ready with reset, which the register alone misses in the first
+  // reset cycle
+  assign s_disp_ready = ready_reg & {THREADS{~rst}};
+
   // Outputs
-  assign s_disp_ready = ready_reg;
   assign entry_valid = valid_reg;
   assign entry_waiting = valid_reg & ~window_reg;
   assign entry_flush = valid_reg & entry_flush_match;
