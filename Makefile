@@ -14,8 +14,8 @@ SLANG_LINT := slang --std 1364-2005 -Irtl -Werror -q -f rtl/pyr.f --top pyr_top
 
 ELAB_DIR := build/elab
 
-# The queue loops over entry pairs, which passes the default unroll limit of
-# the Yosys slang frontend at 64 entries.
+# The scheduler loops over entry pairs and over every tag, which passes the
+# default unroll limit of the Yosys slang frontend (4000) at full size.
 UNROLL_LIMIT := 100000
 
 # proc leaves a latch on every loop variable and function local that is
