@@ -63,3 +63,10 @@ $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 
 test:
 	bash dv/run_tests.sh
+
+# Deliberate one-line RTL faults, each run against its own test
+MUTANT_JOBS ?= 2
+
+.PHONY: mutants
+mutants:
+	bash dv/mutants/run.sh -j $(MUTANT_JOBS)
