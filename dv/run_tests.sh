@@ -7,6 +7,8 @@ cd "$(dirname "$0")/.."
 out=build/tests
 filter=""
 jobs=2
+cores=$(nproc)
+build_jobs=$(( cores / jobs > 2 ? cores / jobs : 2 ))
 test_timeout=600
 
 while [ $# -gt 0 ]; do
@@ -35,14 +37,15 @@ record() {
   esac
 }
 
-# Same hash as pyr_seed_hash in the testbench (FNV-1a, 32 bits)
+# Same hash as pyr_seed_hash in the testbench (FNV-1a), cut to the 31 bits
+# that +verilator+seed accepts
 seed_hash() {
   local name=$1 hash=2166136261 i code
   for ((i = 0; i < ${#name}; i++)); do
     printf -v code '%d' "'${name:i:1}"
     hash=$(( ((hash ^ code) * 16777619) & 0xFFFFFFFF ))
   done
-  echo "$hash"
+  echo $(( hash & 0x7FFFFFFF ))
 }
 
 # Print the -G options of a build, one per line, or fail if it is not defined
@@ -101,7 +104,9 @@ build_one() {
   mapfile -t gopts <<< "$options"
   [ -n "${gopts[0]:-}" ] || gopts=()
   echo "build $build: start ${gopts[*]}"
-  if verilator --binary --timing --assert -MAKEFLAGS OPT_FAST=-O2 -j 2 --timescale 1ns/1ps \
+  # Compile at -O1, which builds much faster than -O2 and runs as fast here
+  if verilator --binary --timing --assert -j "$build_jobs" --timescale 1ns/1ps \
+      -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
       --x-initial unique --x-assign unique --top-module pyr_tb_top +1364-2005ext+v \
       -Irtl -Idv/env -Idv/tests -Idv/checkers "${gopts[@]}" "${sources[@]}" \
       --Mdir "$dir/obj" -o ../Vpyr_tb > "$dir/build.log" 2>&1; then

@@ -394,6 +394,18 @@ class pyr_tb_env;
       if (u == null) eligible.delete(pick);
       else slots.push_back(u);
     end
+
+    // Set some ready bits the block must ignore
+    foreach (slots[i]) begin
+      for (int s = 0; s < 2; s++) begin
+        if (!slots[i].src_valid[s] || slots[i].prologue) continue;
+        for (int j = 0; j < i; j++) begin
+          if (slots[j].dest_valid && slots[j].dest_tag == slots[i].src_tag[s] &&
+              $urandom_range(99) < traffic.same_group_ready_percent)
+            slots[i].src_ready[s] = 1;
+        end
+      end
+    end
   endfunction
 
   function void drive_slots(pyr_uop slots[$]);
@@ -495,6 +507,7 @@ class pyr_tb_env;
     if (after_reset == 1) begin
       for (int p = 0; p < cfg.issue_width; p++) vif.result_valid[p] = 1'($urandom());
       vif.fill_valid = 1;
+      vif.fill_thread = 3'($urandom_range(cfg.threads - 1));
       vif.flush_valid = 1;
       vif.flush_thread = 3'($urandom_range(cfg.threads - 1));
     end else if (!rst_now) begin

@@ -21,6 +21,10 @@ class pyr_traffic;
   int dest_percent = 90;
   int hide_ready_percent = 10;
 
+  // Raise the ready bit of a source written by a lower slot of its group,
+  // which the block must ignore
+  int same_group_ready_percent = 5;
+
   // Draw sources from the committed map, so every source is ready
   bit committed_sources;
 
