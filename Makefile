@@ -32,6 +32,7 @@ help:
 	@echo "make lint     Verilator -Wall and slang on every build"
 	@echo "make elab     Yosys elaboration, no latch, loop, undriven or multiply driven net"
 	@echo "make test     unit and top-level tests (dv/run_tests.sh)"
+	@echo "make mutants  one-line RTL faults, each against its own test"
 	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS)"
 	@echo "make elab-B   elaborate one build"
 
