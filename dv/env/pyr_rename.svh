@@ -264,6 +264,9 @@ class pyr_rename;
 
       // Reuse ROB ids from the oldest removed micro-op on
       rob_next[thread] = u.rob;
+
+      // A flush in a prologue cycle removes that cycle's writes, so redo them
+      if (u.prologue && u.dest_arch < prologue_next[thread]) prologue_next[thread] = u.dest_arch;
     end
   endfunction
 

@@ -123,6 +123,9 @@ class pyr_tb_env;
   bit powered;
   int resets;
 
+  // Cycles after reset of the first dispatch since it (2 is the earliest)
+  int first_dispatch_offset = -1;
+
   // Directed requests
   pyr_dispatch_group groups[$];
   pyr_flush_request flush_requests[$];
@@ -562,6 +565,7 @@ class pyr_tb_env;
       slots[i].dispatch_cycle = cycle;
       ref_model.dispatch(slots[i]);
     end
+    if (slots.size() > 0 && first_dispatch_offset < 0) first_dispatch_offset = after_reset;
     if (group != null) begin
       group.dispatch_cycle = cycle;
       group.done = 1;
@@ -576,6 +580,7 @@ class pyr_tb_env;
     // Reset every model at the end of the first reset cycle
     if (first_reset_cycle) begin
       $display("[env] cycle %0d: reset asserted for %0d cycles", cycle, reset_left + 1);
+      first_dispatch_offset = -1;
       rename.reset();
       exec.reset();
       loads.reset();

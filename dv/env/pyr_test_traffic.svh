@@ -64,7 +64,8 @@ class pyr_test_reset_traffic extends pyr_test_random;
                       r + 1, length, env.rename.outstanding(), env.loads.pending()));
       reset(length);
       wait_cycles(1);
-      check(env.rename.in_rob() > 0, "no dispatch in the second cycle after reset");
+      check(env.first_dispatch_offset == 2,
+            $sformatf("first dispatch %0d cycles after reset, expected 2", env.first_dispatch_offset));
       phase("traffic resumed");
     end
     wait_cycles(slice);
