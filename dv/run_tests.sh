@@ -138,7 +138,7 @@ wait
 run_one() {
   local name=$1 build=$2 seed=$3 cycles=$4
   local label="$name $build $seed" log=$out/logs/${name}_${build}_${seed}.log
-  local verdict=$out/logs/${name}_${build}_${seed}.verdict code
+  local verdict=$out/logs/${name}_${build}_${seed}.verdict code reason
   if [ ! -x "$out/$build/Vpyr_tb" ]; then
     echo "fail build $build missing" > "$verdict"
     return
@@ -151,7 +151,8 @@ run_one() {
   if [ $code -eq 124 ]; then
     echo "fail time-out after $test_timeout s" > "$verdict"
   elif [ $code -ne 0 ]; then
-    echo "fail exit code $code, $(grep -m1 -E 'error:|ERROR|^FAIL' "$log" | cut -c1-160)" > "$verdict"
+    reason=$(grep -m1 -E 'error:|ERROR|^FAIL|%Error' "$log" || tail -n 1 "$log")
+    echo "fail exit code $code, ${reason:0:160}" > "$verdict"
   elif ! grep -qx "PASS $label" "$log"; then
     echo "fail no PASS line" > "$verdict"
   else
