@@ -84,6 +84,9 @@ fi
 # Testbench sources, with the bound checkers once their bind file exists
 sources=(-f rtl/pyr.f dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/tb/pyr_tb_top.sv)
 if [ -f dv/checkers/pyr_binds.sv ]; then
+  for file in dv/checkers/*.vlt; do
+    [ -f "$file" ] && sources+=("$file")
+  done
   for file in dv/checkers/*.sv; do
     [ "$file" = dv/checkers/pyr_binds.sv ] || sources+=("$file")
   done
@@ -202,7 +205,7 @@ report_done
 if [ -f dv/unit/run_unit_tests.sh ]; then
   echo "unit tests: start"
   unit_log=$out/logs/unit.log
-  bash dv/unit/run_unit_tests.sh 2>&1 | tee "$unit_log"
+  PYR_UNIT_OUT=$PWD/$out/unit bash dv/unit/run_unit_tests.sh 2>&1 | tee "$unit_log"
   unit_code=${PIPESTATUS[0]}
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$unit_log" | tail -1)
   if [ -z "$summary" ]; then
