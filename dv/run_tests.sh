@@ -205,7 +205,7 @@ report_done
 if [ -f dv/unit/run_unit_tests.sh ]; then
   echo "unit tests: start"
   unit_log=$out/logs/unit.log
-  PYR_UNIT_OUT=$PWD/$out/unit bash dv/unit/run_unit_tests.sh 2>&1 | tee "$unit_log"
+  PYR_UNIT_OUT="$(cd "$out" && pwd)/unit" bash dv/unit/run_unit_tests.sh 2>&1 | tee "$unit_log"
   unit_code=${PIPESTATUS[0]}
   summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$unit_log" | tail -1)
   if [ -z "$summary" ]; then
