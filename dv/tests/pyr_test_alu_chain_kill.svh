@@ -7,7 +7,7 @@ class pyr_test_alu_chain_kill extends pyr_test_directed;
 
   virtual task body();
     int bank = $urandom_range(cfg.banks - 1);
-    int tags[$];
+    int tags[8][$];
     pyr_uop chain[3][4];
     pyr_uop mul_head;
     pyr_uop mul_reader;
@@ -19,16 +19,17 @@ class pyr_test_alu_chain_kill extends pyr_test_directed;
       fail("this scenario needs four threads and four read ports per bank");
       return;
     end
-    bank_sources(bank, 5, tags);
+    for (int t = 0; t < 4; t++) bank_sources(t, bank, (t == 3) ? 2 : 1, tags[t]);
 
     // Chains run in threads 1, 2 and 0; thread 3 adds two multiplies
     thread = '{1, 2, 0};
     foreach (thread[c]) chain[c][0] = make(thread[c], ALU);
     mul_head   = make(3, MUL);
-    mul_reader = make(3, MUL, tags[0], tags[1]);
+    mul_reader = make(3, MUL, tags[3][0], tags[3][1]);
 
     // The second links read the bank after the multiply, so the last one loses
-    foreach (thread[c]) chain[c][1] = make(thread[c], ALU, chain[c][0].dest_tag, tags[2+c]);
+    foreach (thread[c])
+      chain[c][1] = make(thread[c], ALU, chain[c][0].dest_tag, tags[thread[c]][0]);
     group = {
       chain[0][0],
       chain[1][0],

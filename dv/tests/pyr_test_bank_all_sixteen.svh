@@ -8,7 +8,7 @@ class pyr_test_bank_all_sixteen extends pyr_test_directed;
   virtual task body();
     int bank = $urandom_range(cfg.banks - 1);
     int width = cfg.issue_width;
-    int tags[$];
+    int tags[8][$];
     int alu_ports[$];
     int ports[$];
     pyr_uop group[$];
@@ -19,12 +19,18 @@ class pyr_test_bank_all_sixteen extends pyr_test_directed;
     int selected;
     int kills;
 
+    // Write two tags in the bank for every slot of each thread
     phase($sformatf("writing %0d source tags in bank %0d", 2 * width, bank));
-    bank_sources(bank, 2 * width, tags);
+    for (int t = 0; t < cfg.threads; t++) begin
+      int slots = (width - t + cfg.threads - 1) / cfg.threads;
+      if (slots > 0) bank_sources(t, bank, 2 * slots, tags[t]);
+    end
 
     // Build one ALU micro-op per slot, two distinct bank sources each
-    for (int i = 0; i < width; i++)
-      group.push_back(make(i % cfg.threads, ALU, tags[2*i], tags[2*i+1]));
+    for (int i = 0; i < width; i++) begin
+      int t = i % cfg.threads;
+      group.push_back(make(t, ALU, tags[t].pop_front(), tags[t].pop_front()));
+    end
     bind_ports(group, ports);
     class_ports(ALU, alu_ports);
     first_group = (alu_ports.size() < width) ? alu_ports.size() : width;

@@ -14,7 +14,7 @@ class pyr_test_directed extends pyr_test_base;
   localparam int MUL = 1;
   localparam int LOAD = 2;
 
-  // Fill broadcast lead on its write (FILL_LEAD of the bypass unit)
+  // A fill's tag is broadcast this many cycles before its write
   localparam int FILL_LEAD = 4;
 
   // Destination choices for make()
@@ -151,6 +151,12 @@ class pyr_test_directed extends pyr_test_base;
     return -1;
   endfunction
 
+  // Cycles from taking a fill to writing it: claim in the next cycle, then
+  // 4 + LAT_MAX, plus one on builds with two-beat reads
+  function int fill_lag();
+    return 5 + cfg.lat_max() + ((cfg.read_ports == 1) ? 1 : 0);
+  endfunction
+
   // Write cycle of a missed load, seen as its completion on the fill lane
   function int fill_write_cycle(pyr_uop load);
     if (!load.completed || load.complete_lane != 2 * cfg.issue_width) return -1;
@@ -250,49 +256,46 @@ class pyr_test_directed extends pyr_test_base;
     return u;
   endfunction
 
-  // Written tags in one bank, held by source registers
+  // Written tags of one thread in one bank, held by its source registers
   //
-  // Source registers are remapped into the bank until it holds enough. Tags
-  // handed out are reserved, so a later call never moves them.
-  task bank_sources(int bank, int count, output int tags[$]);
+  // Source registers of the thread are remapped into the bank until it holds
+  // enough. Tags handed out are reserved, so a later call never moves them.
+  task bank_sources(int thread, int bank, int count, output int tags[$]);
     for (int round = 0; round < 4; round++) begin
       pyr_uop group[$];
-      bit seen[int];
       int need;
       tags = {};
 
       // Collect what the bank holds already
-      for (int t = 0; t < cfg.threads; t++) begin
-        for (int a = 0; a < source_regs; a++) begin
-          int tag = tag_of(t, a);
-          if (tag < 0 || cfg.bank(tag) != bank || seen.exists(tag)) continue;
-          if (!env.rename.tag_ready(tag)) continue;
-          seen[tag] = 1;
-          tags.push_back(tag);
-        end
+      for (int a = 0; a < source_regs; a++) begin
+        int tag = tag_of(thread, a);
+        if (tag >= 0 && cfg.bank(tag) == bank && env.rename.tag_ready(tag)) tags.push_back(tag);
       end
       if (tags.size() >= count) break;
 
       // Remap source registers from other banks
       need = count - tags.size();
-      for (int t = 0; t < cfg.threads && need > 0; t++) begin
-        for (int a = 0; a < source_regs && need > 0; a++) begin
-          int tag = tag_of(t, a);
-          if (tag >= 0 && (cfg.bank(tag) == bank || reserved.exists(tag))) continue;
-          if (free_tag(bank) < 0) break;
-          group.push_back(uop_tags(t, ALU, -1, -1, a, free_tag(bank)));
-          need--;
-          if (group.size() == cfg.issue_width) begin
-            dispatch(group);
-            group = {};
-          end
+      for (int a = 0; a < source_regs && need > 0; a++) begin
+        int tag = tag_of(thread, a);
+        if (tag >= 0 && (cfg.bank(tag) == bank || reserved.exists(tag))) continue;
+        if (free_tag(bank) < 0) break;
+        group.push_back(uop_tags(thread, ALU, -1, -1, a, free_tag(bank)));
+        need--;
+        if (group.size() == cfg.issue_width) begin
+          dispatch(group);
+          group = {};
         end
       end
       if (group.size() > 0) dispatch(group);
-      settle($sformatf("writing bank %0d", bank));
+      settle($sformatf("writing bank %0d for thread %0d", bank, thread));
     end
     if (tags.size() < count) begin
-      fail($sformatf("bank %0d holds %0d written source tags, %0d needed", bank, tags.size(), count
+      fail($sformatf(
+           "thread %0d holds %0d written tags in bank %0d, %0d needed",
+           thread,
+           tags.size(),
+           bank,
+           count
            ));
       return;
     end
@@ -337,22 +340,23 @@ class pyr_test_directed extends pyr_test_base;
 
   // Colliding traffic
   //
-  // Every micro-op reads two distinct tags of one bank. A group fills every
-  // issue port with the first class its mask carries.
-  int flood_tags[$];
+  // Every micro-op reads two distinct tags of its own thread in one bank. A
+  // group fills every issue port with the first class its mask carries.
+  int flood_tags[8][$];
   int flood_threads[$];
+  pyr_uop gates[8];
   bit flooding;
   bit flood_running;
   int flood_groups;
 
-  function pyr_uop flood_uop(int thread, int cls, int gate = -1);
-    int first = $urandom_range(flood_tags.size() - 1);
+  function pyr_uop flood_uop(int thread, int cls, bit gated);
+    int first = $urandom_range(flood_tags[thread].size() - 1);
     int second;
     int source;
-    do second = $urandom_range(flood_tags.size() - 1); while (second == first);
-    source = (gate >= 0) ? gate : flood_tags[first];
-    if (cls == LOAD) return make_load(thread, source, flood_tags[second], ANY_BANK, 1);
-    return make(thread, cls, source, flood_tags[second]);
+    do second = $urandom_range(flood_tags[thread].size() - 1); while (second == first);
+    source = gated ? gates[thread].dest_tag : flood_tags[thread][first];
+    if (cls == LOAD) return make_load(thread, source, flood_tags[thread][second], ANY_BANK, 1);
+    return make(thread, cls, source, flood_tags[thread][second]);
   endfunction
 
   function int port_class(int port);
@@ -360,11 +364,47 @@ class pyr_test_directed extends pyr_test_base;
     return ALU;
   endfunction
 
-  function void flood_group(output pyr_uop group[$], input int gate = -1);
+  function void flood_group(output pyr_uop group[$], input bit gated = 0);
     group = {};
     for (int slot = 0; slot < cfg.issue_width; slot++)
-    group.push_back(flood_uop(flood_threads[slot%flood_threads.size()], port_class(slot), gate));
+    group.push_back(flood_uop(flood_threads[slot%flood_threads.size()], port_class(slot), gated));
   endfunction
+
+  // Queue gated colliders of every thread but the victim
+  //
+  // Each thread's colliders wait on a load of its own that misses, so they
+  // turn ready together with the victim's micro-ops when the fills arrive.
+  task collide_prepare(int bank, int victim, int old_groups = 5);
+    pyr_uop group[$];
+    int select;
+    flood_threads = {};
+    for (int t = 0; t < cfg.threads; t++) begin
+      bank_sources(t, bank, 4, flood_tags[t]);
+      if (t != victim) flood_threads.push_back(t);
+    end
+    for (int t = 0; t < cfg.threads; t++) begin
+      gates[t] = make_load(t, -1, -1, ANY_BANK, 0, 24);
+      group.push_back(gates[t]);
+    end
+    phase($sformatf(
+          "gate loads miss; colliders of %0d threads read bank %0d", flood_threads.size(), bank));
+    dispatch(group);
+    select = now() + 1;
+    wait_until(select + cfg.lat_load + 4);
+    for (int i = 0; i < old_groups; i++) begin
+      flood_group(group, 1);
+      dispatch(group);
+    end
+  endtask
+
+  // Start younger colliders once the victim's gate fill is taken
+  task collide_start(int victim);
+    while (fill_cycle(
+        gates[victim]
+    ) < 0 && now() < gates[victim].dispatch_cycle + 400)
+      wait_cycles(1);
+    start_flood();
+  endtask
 
   function bit flood_ready();
     foreach (flood_threads[i]) if (!env.ready[flood_threads[i]]) return 0;
@@ -380,7 +420,7 @@ class pyr_test_directed extends pyr_test_base;
         wait_cycles(1);
         continue;
       end
-      flood_group(group);
+      flood_group(group, 0);
       dispatch(group);
       flood_groups++;
     end
@@ -407,16 +447,19 @@ class pyr_test_directed extends pyr_test_base;
     end
   endtask
 
-  // Bound on the wait of a thread's oldest ready micro-op
-  //
-  // Pyracantha-RF architecture, section Progress guard, does not give the
-  // PROGRESS_BOUND formula yet. Until it does, this bound allows the wait
-  // trigger plus one guard of at most 2*LAT_MAX+8 cycles for every thread,
-  // and +progress_bound=N replaces it.
+  // PROGRESS_BOUND, from Pyracantha-RF architecture, section Progress guard
   function int progress_bound();
-    int bound = cfg.guard_wait + cfg.threads * (2 * cfg.lat_max() + 8) + 3;
-    void'($value$plusargs("progress_bound=%d", bound));
-    return bound;
+    int two_beat = (cfg.read_ports == 1) ? 1 : 0;
+    int lat_min = cfg.lat_alu;
+    int drain;
+    int span;
+    int gap;
+    if (cfg.lat_mul < lat_min) lat_min = cfg.lat_mul;
+    if (cfg.lat_load < lat_min) lat_min = cfg.lat_load;
+    drain = cfg.lat_max() - lat_min + two_beat + 1;
+    span  = ((drain > 2) ? drain : 2) + 3 + two_beat;
+    gap   = (cfg.guard_wait < 2 * cfg.guard_kills - 1) ? cfg.guard_wait : 2 * cfg.guard_kills - 1;
+    return 2 + cfg.guard_wait + span + (cfg.threads - 1) * (cfg.guard_wait / gap + 2) * span;
   endfunction
 
   // A random bank other than the one given

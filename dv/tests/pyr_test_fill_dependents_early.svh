@@ -26,12 +26,12 @@ class pyr_test_fill_dependents_early extends pyr_test_directed;
 
     // Dispatch after the miss, so only the fill's broadcast can wake them
     wait_until(select + cfg.lat_load + 3);
-    foreach (alu_ports[i]) first.push_back(make(i % cfg.threads, ALU, load.dest_tag));
+    foreach (alu_ports[i]) first.push_back(make(0, ALU, load.dest_tag));
     if (mul_ports.size() > 0 && !cfg.port_mask[mul_ports[0]][ALU])
-      first.push_back(make(1 % cfg.threads, MUL, load.dest_tag));
+      first.push_back(make(0, MUL, load.dest_tag));
     if (load_ports.size() > 0 && !cfg.port_mask[load_ports[0]][ALU])
-      first.push_back(make_load(2 % cfg.threads, load.dest_tag, -1, ANY_BANK, 1));
-    second = make(3 % cfg.threads, ALU, load.dest_tag);
+      first.push_back(make_load(0, load.dest_tag, -1, ANY_BANK, 1));
+    second = make(0, ALU, load.dest_tag);
     group  = first;
     group.push_back(second);
     dispatch_at(select + cfg.lat_load + 4, group);

@@ -8,7 +8,6 @@ class pyr_test_fill_write_contention extends pyr_test_directed;
   virtual task body();
     int bank = $urandom_range(cfg.banks - 1);
     int delay = 6;
-    int lag;
     int start;
     int taken;
     int write;
@@ -21,23 +20,22 @@ class pyr_test_fill_write_contention extends pyr_test_directed;
       return;
     end
 
-    // Measure from a lone miss how long a taken fill takes to be written
+    // Check the fill write delay on a lone miss
     load = make_load(0, -1, -1, bank, 0, delay);
-    phase("lone missed load to measure the fill write delay");
+    phase("lone missed load");
     dispatch({load});
     settle("fill_write_contention");
-    lag = fill_write_cycle(load) - fill_cycle(load);
     reached(fill_cycle(load) >= 0 && fill_write_cycle(load) >= 0, $sformatf(
             "fill taken at %0d and written at %0d", fill_cycle(load), fill_write_cycle(load)));
-    expect_that(lag >= 5 + cfg.lat_max() + ((cfg.read_ports == 1) ? 1 : 0), $sformatf(
-                "fill written %0d cycles after it was taken", lag));
+    expect_that(fill_write_cycle(load) - fill_cycle(load) == fill_lag(), $sformatf(
+                "fill written %0d cycles after it was taken", fill_lag()));
 
     // Aim a multiply and an ALU result at the fill's write cycle
     load = make_load(0, -1, -1, bank, 0, delay);
     dispatch({load});
     start = now();
     taken = start + 4 + cfg.lat_load + delay;
-    write = taken + lag;
+    write = taken + fill_lag();
     phase($sformatf(
           "fill expected at %0d and written at %0d in bank %0d, %0d write ports",
           taken,

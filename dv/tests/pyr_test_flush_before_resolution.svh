@@ -35,7 +35,7 @@ class pyr_test_flush_before_resolution extends pyr_test_directed;
     producer = uop_tags(reuse_thread, ALU, -1, -1, next_dest_arch(reuse_thread), tag);
     consumer = make(reuse_thread, ALU, producer.dest_tag);
     dispatch_at(flush + 1, {producer, consumer});
-    late = make((reuse_thread + 1) % cfg.threads, ALU, producer.dest_tag);
+    late = make(reuse_thread, ALU, producer.dest_tag);
     dispatch_at(flush + 2, {late});
     settle("flush_before_resolution");
 

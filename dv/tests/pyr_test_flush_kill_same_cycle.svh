@@ -1,7 +1,7 @@
 // Flush in the cycle of a conflict kill
 
 class pyr_test_flush_kill_same_cycle extends pyr_test_directed;
-  int tags[$];
+  int tags[8][$];
 
   function new(pyr_tb_env env);
     super.new(env);
@@ -18,12 +18,12 @@ class pyr_test_flush_kill_same_cycle extends pyr_test_directed;
     string label = (offset < 0) ? "without a flush" : $sformatf("flush at select + %0d", offset);
 
     // The victim loses the bank; two consumers land in the following group
-    blocker[0] = make(1, ALU, tags[0], tags[1]);
-    blocker[1] = make(2, ALU, tags[2], tags[3]);
+    blocker[0] = make(1, ALU, tags[1][0], tags[1][1]);
+    blocker[1] = make(2, ALU, tags[2][0], tags[2][1]);
     older = make(0, ALU);
-    victim = make(0, ALU, tags[4]);
-    younger = make(0, ALU, blocker[0].dest_tag);
-    other = make(1, ALU, blocker[1].dest_tag);
+    victim = make(0, ALU, tags[0][0]);
+    younger = make(0, ALU, older.dest_tag);
+    other = make(1, ALU, blocker[0].dest_tag);
     phase($sformatf("conflict %s", label));
     dispatch({blocker[0], blocker[1], older, victim, younger, other});
     select = now() + 1;
@@ -58,7 +58,7 @@ class pyr_test_flush_kill_same_cycle extends pyr_test_directed;
       fail("this scenario needs four read ports per bank and three threads");
       return;
     end
-    bank_sources(bank, 5, tags);
+    for (int t = 0; t < 3; t++) bank_sources(t, bank, (t == 0) ? 1 : 2, tags[t]);
 
     // Show the kill first, then flush around it; offset 2 is the kill cycle
     conflict(-1);

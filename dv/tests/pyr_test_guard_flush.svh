@@ -9,11 +9,9 @@ class pyr_test_guard_flush extends pyr_test_directed;
     int bank = $urandom_range(cfg.banks - 1);
     int victim = cfg.threads - 1;
     int bound = progress_bound();
-    pyr_uop gate;
     pyr_uop target;
     pyr_uop after;
-    pyr_uop group[$];
-    int select;
+    int ready;
     int flush;
     int limit;
 
@@ -21,36 +19,31 @@ class pyr_test_guard_flush extends pyr_test_directed;
       fail("this scenario needs four threads");
       return;
     end
-    bank_sources(bank, 12, flood_tags);
-    for (int t = 0; t < victim; t++) flood_threads.push_back(t);
-
-    // Gate everything on one missed load, as in progress_collide
-    gate = make_load(victim, -1, -1, bank, 0, 24);
-    phase($sformatf("gate load of thread %0d misses; colliders read bank %0d", victim, bank));
-    dispatch({gate});
-    select = now() + 1;
-    wait_until(select + cfg.lat_load + 3);
-    for (int i = 0; i < 5; i++) begin
-      flood_group(group, gate.dest_tag);
-      dispatch(group);
-    end
-    target = make(victim, ALU, gate.dest_tag, flood_tags[0]);
+    collide_prepare(bank, victim);
+    target = make(victim, ALU, gates[victim].dest_tag, flood_tags[victim][0]);
     dispatch({target});
 
-    // Flush the target's thread in the cycle after a guard cycle is seen
-    while (fill_cycle(gate) < 0 && now() < select + 400) wait_cycles(1);
-    start_flood();
+    // Flush the target's thread in the cycle after a guard cycle is seen,
+    // from the cycle its gate's fill is broadcast
+    collide_start(victim);
+    ready = fill_cycle(gates[victim]) + fill_lag() - FILL_LEAD;
     limit = now() + 4 * bound + 100;
-    while (!(gate.completed && env.perf_now.guard != 0) && !target.issued && now() < limit)
+    while (!(now() >= ready && env.perf_now.guard != 0) && !target.issued && now() < limit)
       wait_cycles(1);
     reached(!target.issued && env.perf_now.guard != 0, $sformatf(
-            "guard seen at %0d with the target waiting", now()));
+            "guard seen at %0d with the target waiting since %0d", now(), ready));
+    if (target.issued || env.perf_now.guard == 0) begin
+      stop_flood();
+      settle("guard_flush", 3000);
+      return;
+    end
     flush = now() + 1;
-    phase($sformatf("flushing thread %0d behind rob 0x%0h at %0d", victim, gate.rob, flush));
-    flush_at(flush, victim, gate.rob);
+    phase($sformatf("flushing thread %0d behind rob 0x%0h at %0d", victim, gates[victim].rob, flush
+          ));
+    flush_at(flush, victim, gates[victim].rob);
 
     // The thread goes on with a new micro-op
-    after = make(victim, ALU, flood_tags[1]);
+    after = make(victim, ALU, flood_tags[victim][1]);
     dispatch({after});
     while (!after.completed && now() < limit) wait_cycles(1);
     stop_flood();

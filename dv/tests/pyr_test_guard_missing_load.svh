@@ -10,12 +10,9 @@ class pyr_test_guard_missing_load extends pyr_test_directed;
     int victim = cfg.threads - 1;
     int bound = progress_bound();
     int delay = 30;
-    pyr_uop gate;
     pyr_uop slow;
     pyr_uop waiting;
     pyr_uop target;
-    pyr_uop group[$];
-    int select;
     int resolved;
     int written;
     int offered;
@@ -25,29 +22,16 @@ class pyr_test_guard_missing_load extends pyr_test_directed;
       fail("this scenario needs four threads");
       return;
     end
-    bank_sources(bank, 12, flood_tags);
-    for (int t = 0; t < victim; t++) flood_threads.push_back(t);
 
-    // Gate everything on one missed load, as in progress_collide
-    gate = make_load(victim, -1, -1, bank, 0, 24);
-    phase($sformatf("gate load of thread %0d misses; colliders read bank %0d", victim, bank));
-    dispatch({gate});
-    select = now() + 1;
-    wait_until(select + cfg.lat_load + 3);
-
-    // The thread's oldest micro-op waits on a second load that will miss
-    slow = make_load(victim, gate.dest_tag, -1, ANY_BANK, 0, delay);
+    // The victim's oldest micro-op waits on a second load that will miss
+    collide_prepare(bank, victim);
+    slow = make_load(victim, gates[victim].dest_tag, -1, ANY_BANK, 0, delay);
     waiting = make(victim, ALU, slow.dest_tag);
-    dispatch({slow, waiting});
-    for (int i = 0; i < 5; i++) begin
-      flood_group(group, gate.dest_tag);
-      dispatch(group);
-    end
-    target = make(victim, ALU, gate.dest_tag, flood_tags[0]);
-    dispatch({target});
+    target = make(victim, ALU, gates[victim].dest_tag, flood_tags[victim][0]);
+    phase("victim queues a missing load, its consumer and the target");
+    dispatch({slow, waiting, target});
 
-    while (fill_cycle(gate) < 0 && now() < select + 400) wait_cycles(1);
-    start_flood();
+    collide_start(victim);
     limit = now() + 4 * bound + delay + 200;
     while (!(target.issued && waiting.completed) && now() < limit) wait_cycles(1);
     phase($sformatf(

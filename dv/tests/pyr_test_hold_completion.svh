@@ -42,7 +42,7 @@ class pyr_test_hold_completion extends pyr_test_directed;
     held = make(2 % cfg.threads, ALU, -1, -1, bank);
     group.push_back(held);
     for (int i = 1; i < alu_ports.size(); i++) begin
-      readers.push_back(make(3 % cfg.threads, ALU, held.dest_tag, -1, (bank + i) % cfg.banks));
+      readers.push_back(make(held.thread, ALU, held.dest_tag, -1, (bank + i) % cfg.banks));
       group.push_back(readers[$]);
     end
     next = make(0, ALU, -1, -1, (bank + alu_ports.size()) % cfg.banks);

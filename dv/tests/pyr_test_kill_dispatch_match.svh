@@ -1,7 +1,7 @@
 // Consumers dispatched around their producer's conflict kill
 
 class pyr_test_kill_dispatch_match extends pyr_test_directed;
-  int tags[$];
+  int tags[8][$];
 
   function new(pyr_tb_env env);
     super.new(env);
@@ -16,9 +16,9 @@ class pyr_test_kill_dispatch_match extends pyr_test_directed;
     int select;
     int kill;
 
-    blocker[0] = make(1, ALU, tags[0], tags[1]);
-    blocker[1] = make(2, ALU, tags[2], tags[3]);
-    producer   = make(0, cls, tags[4]);
+    blocker[0] = make(1, ALU, tags[1][0], tags[1][1]);
+    blocker[1] = make(2, ALU, tags[2][0], tags[2][1]);
+    producer   = make(0, cls, tags[0][0]);
     consumers.push_back(make(0, ALU, producer.dest_tag));
     phase($sformatf("class %0d producer killed for a read port", cls));
     dispatch({blocker[0], blocker[1], producer, consumers[0]});
@@ -28,7 +28,7 @@ class pyr_test_kill_dispatch_match extends pyr_test_directed;
 
     // Dispatch from the producer's select to the cycle after the kill
     for (int cycle = select; cycle <= kill + 1; cycle++) begin
-      pyr_uop consumer = make((cycle % 2 == 1) ? 0 : 3 % cfg.threads, ALU, producer.dest_tag);
+      pyr_uop consumer = make(0, ALU, producer.dest_tag);
       dispatch_at(cycle, {consumer});
       consumers.push_back(consumer);
       dispatched.push_back(cycle);
@@ -57,7 +57,7 @@ class pyr_test_kill_dispatch_match extends pyr_test_directed;
       fail("this scenario needs four read ports per bank and four threads");
       return;
     end
-    bank_sources(bank, 5, tags);
+    for (int t = 0; t < 3; t++) bank_sources(t, bank, (t == 0) ? 1 : 2, tags[t]);
     kill_producer(ALU);
     kill_producer(MUL);
   endtask

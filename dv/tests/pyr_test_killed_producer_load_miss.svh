@@ -7,7 +7,7 @@ class pyr_test_killed_producer_load_miss extends pyr_test_directed;
 
   virtual task body();
     int bank = $urandom_range(cfg.banks - 1);
-    int tags[$];
+    int tags[8][$];
     pyr_uop blocker[2];
     pyr_uop producer;
     pyr_uop load;
@@ -18,12 +18,12 @@ class pyr_test_killed_producer_load_miss extends pyr_test_directed;
       fail("this scenario needs four read ports per bank and three threads");
       return;
     end
-    bank_sources(bank, 5, tags);
+    for (int t = 0; t < 3; t++) bank_sources(t, bank, (t == 0) ? 1 : 2, tags[t]);
 
     // Two older micro-ops take the bank's read ports from the producer
-    blocker[0] = make(1, ALU, tags[0], tags[1]);
-    blocker[1] = make(2, ALU, tags[2], tags[3]);
-    producer = make(0, ALU, tags[4]);
+    blocker[0] = make(1, ALU, tags[1][0], tags[1][1]);
+    blocker[1] = make(2, ALU, tags[2][0], tags[2][1]);
+    producer = make(0, ALU, tags[0][0]);
     load = make_load(0, producer.dest_tag, -1, ANY_BANK, 0, 5);
     consumer = make(0, ALU, load.dest_tag);
     phase($sformatf("producer loses bank %0d, its woken load misses", bank));

@@ -7,7 +7,7 @@ class pyr_test_mul_kill_bcast extends pyr_test_directed;
 
   virtual task body();
     int bank = $urandom_range(cfg.banks - 1);
-    int tags[$];
+    int tags[8][$];
     pyr_uop blocker[2];
     pyr_uop multiply;
     pyr_uop waiting;
@@ -19,12 +19,12 @@ class pyr_test_mul_kill_bcast extends pyr_test_directed;
       fail("this scenario needs four read ports per bank and three threads");
       return;
     end
-    bank_sources(bank, 5, tags);
+    for (int t = 0; t < 3; t++) bank_sources(t, bank, (t == 0) ? 1 : 2, tags[t]);
 
     // Two older micro-ops take the four read ports of the bank
-    blocker[0] = make(1, ALU, tags[0], tags[1]);
-    blocker[1] = make(2, ALU, tags[2], tags[3]);
-    multiply = make(0, MUL, tags[4]);
+    blocker[0] = make(1, ALU, tags[1][0], tags[1][1]);
+    blocker[1] = make(2, ALU, tags[2][0], tags[2][1]);
+    multiply = make(0, MUL, tags[0][0]);
     waiting = make(0, ALU, multiply.dest_tag);
     phase($sformatf("multiply reads bank %0d after four older operands", bank));
     dispatch({blocker[0], blocker[1], multiply, waiting});

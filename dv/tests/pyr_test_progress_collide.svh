@@ -9,10 +9,7 @@ class pyr_test_progress_collide extends pyr_test_directed;
     int bank = $urandom_range(cfg.banks - 1);
     int victim = cfg.threads - 1;
     int bound = progress_bound();
-    pyr_uop gate;
     pyr_uop target;
-    pyr_uop group[$];
-    int select;
     int ready;
     int limit;
     int waited;
@@ -21,30 +18,18 @@ class pyr_test_progress_collide extends pyr_test_directed;
       fail("this scenario needs four threads");
       return;
     end
-    bank_sources(bank, 12, flood_tags);
-    for (int t = 0; t < victim; t++) flood_threads.push_back(t);
 
-    // Hold older colliders and the target behind one missed load, so they
-    // become ready together when its fill is broadcast
-    gate = make_load(victim, -1, -1, bank, 0, 24);
-    phase($sformatf("gate load of thread %0d misses; colliders read bank %0d", victim, bank));
-    dispatch({gate});
-    select = now() + 1;
-    wait_until(select + cfg.lat_load + 3);
-    for (int i = 0; i < 5; i++) begin
-      flood_group(group, gate.dest_tag);
-      dispatch(group);
-    end
-    target = make(victim, ALU, gate.dest_tag, flood_tags[0]);
+    // Queue older colliders, then the target behind its own gate
+    collide_prepare(bank, victim);
+    target = make(victim, ALU, gates[victim].dest_tag, flood_tags[victim][0]);
     dispatch({target});
     phase(
         $sformatf(
         "target t%0d rob 0x%0h queued behind %0d colliders", victim, target.rob, 5 * cfg.issue_width
         ));
 
-    // Keep younger colliders coming from the fill on
-    while (fill_cycle(gate) < 0 && now() < select + 400) wait_cycles(1);
-    start_flood();
+    // Keep younger colliders coming until the target issues
+    collide_start(victim);
     limit = now() + 4 * bound + 100;
     while (!target.issued && now() < limit) wait_cycles(1);
     phase($sformatf(
@@ -55,9 +40,9 @@ class pyr_test_progress_collide extends pyr_test_directed;
     stop_flood();
     settle("progress_collide", 3000);
 
-    ready  = fill_write_cycle(gate) - FILL_LEAD;
+    ready  = fill_write_cycle(gates[victim]) - FILL_LEAD;
     waited = target.issue_cycle - ready;
-    reached(gate.completed && ready > select, $sformatf("target ready from %0d", ready));
+    reached(gates[victim].completed && ready > 0, $sformatf("target ready from %0d", ready));
     reached(events("guard", ready, target.issue_cycle) > 0, $sformatf(
             "progress guard held select for %0d cycles while the target waited",
             events(

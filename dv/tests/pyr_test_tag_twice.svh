@@ -15,6 +15,7 @@ class pyr_test_tag_twice extends pyr_test_directed;
   virtual task body();
     int bank = $urandom_range(cfg.banks - 1);
     int count = cfg.read_ports;
+    int owned[8][$];
     int tags[$];
     int alu_ports[$];
     pyr_uop group[$];
@@ -26,7 +27,11 @@ class pyr_test_tag_twice extends pyr_test_directed;
       return;
     end
     phase($sformatf("writing %0d source tags in bank %0d", count, bank));
-    bank_sources(bank, count, tags);
+    for (int t = 0; t < cfg.threads; t++) begin
+      int slots = (count - t + cfg.threads - 1) / cfg.threads;
+      if (slots > 0) bank_sources(t, bank, slots, owned[t]);
+    end
+    for (int i = 0; i < count; i++) tags.push_back(owned[i%cfg.threads][i/cfg.threads]);
 
     // Fill the bank exactly, each micro-op naming its own tag twice
     for (int i = 0; i < count; i++) group.push_back(make(i % cfg.threads, ALU, tags[i], tags[i]));
@@ -41,7 +46,7 @@ class pyr_test_tag_twice extends pyr_test_directed;
     // Name the first tag twice more; it shares the first read only with READ_SHARE
     group = {};
     for (int i = 0; i < count; i++) group.push_back(make(i % cfg.threads, ALU, tags[i], tags[i]));
-    group.push_back(make(count % cfg.threads, ALU, tags[0], tags[0]));
+    group.push_back(make(0, ALU, tags[0], tags[0]));
     phase($sformatf("%0d micro-ops with a repeated tag, READ_SHARE %0d", count + 1, cfg.read_share
           ));
     run_group(group, select);

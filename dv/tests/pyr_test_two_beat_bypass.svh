@@ -76,7 +76,7 @@ class pyr_test_two_beat_bypass extends pyr_test_directed;
       fail("this scenario needs banks of one read port");
       return;
     end
-    bank_sources(bank, 3, tags);
+    bank_sources(0, bank, 3, tags);
     for (int cls = ALU; cls <= MUL; cls++) begin
       phase($sformatf("class %0d producer, two-beat consumer at offsets 0 to 5", cls));
       for (int offset = 0; offset <= 5; offset++) late_result(cls, offset);

@@ -9,7 +9,6 @@ class pyr_test_two_beat_fill extends pyr_test_directed;
     int bank = $urandom_range(cfg.banks - 1);
     int delay = 4;
     int tags[$];
-    int lag;
     int start;
     int taken;
     int write;
@@ -20,23 +19,24 @@ class pyr_test_two_beat_fill extends pyr_test_directed;
       fail("this scenario needs banks of one read and one write port");
       return;
     end
-    bank_sources(bank, 2, tags);
+    bank_sources(0, bank, 2, tags);
 
-    // Measure the fill write delay from a lone miss
+    // Check the fill write delay on a lone miss
     miss = make_load(0, -1, -1, bank, 0, delay);
-    phase("lone missed load to measure the fill write delay");
+    phase("lone missed load");
     dispatch({miss});
     settle("two_beat_fill");
-    lag = fill_write_cycle(miss) - fill_cycle(miss);
-    reached(fill_cycle(miss) >= 0 && lag > 0, $sformatf(
-            "fill written %0d cycles after it was taken", lag));
+    reached(fill_cycle(miss) >= 0 && fill_write_cycle(miss) >= 0, $sformatf(
+            "fill taken at %0d and written at %0d", fill_cycle(miss), fill_write_cycle(miss)));
+    expect_that(fill_write_cycle(miss) - fill_cycle(miss) == fill_lag(), $sformatf(
+                "fill written %0d cycles after it was taken", fill_lag()));
 
     // Aim a two-beat load's write at the fill's write in the same bank
     miss = make_load(0, -1, -1, bank, 0, delay);
     dispatch({miss});
     start = now();
     taken = start + 4 + cfg.lat_load + delay;
-    write = taken + lag;
+    write = taken + fill_lag();
     phase($sformatf("fill expected at %0d, written at %0d in bank %0d", taken, write, bank));
     wait_until(write - 6 - cfg.lat_load);
     load = make_load(0, tags[0], tags[1], bank, 1);
