@@ -17,9 +17,8 @@ class pyr_test_directed extends pyr_test_base;
   // A fill's tag is broadcast this many cycles before its write
   localparam int FILL_LEAD = 4;
 
-  // Destination choices for make()
+  // Destination bank for make() that takes the next free tag of any bank
   localparam int ANY_BANK = -1;
-  localparam int NO_DEST = -2;
 
   pyr_port_event issue_log[$];
   pyr_port_event completion_log[$];
@@ -237,16 +236,12 @@ class pyr_test_directed extends pyr_test_base;
 
   function pyr_uop make(int thread, int cls, int src0 = -1, int src1 = -1,
                         int dest_bank = ANY_BANK);
-    int arch = -1;
     int tag = -1;
-    if (dest_bank != NO_DEST) begin
-      arch = next_dest_arch(thread);
-      if (dest_bank >= 0) begin
-        tag = free_tag(dest_bank);
-        if (tag < 0) fail($sformatf("no free tag in bank %0d", dest_bank));
-      end
+    if (dest_bank >= 0) begin
+      tag = free_tag(dest_bank);
+      if (tag < 0) fail($sformatf("no free tag in bank %0d", dest_bank));
     end
-    return uop_tags(thread, cls, src0, src1, arch, tag);
+    return uop_tags(thread, cls, src0, src1, next_dest_arch(thread), tag);
   endfunction
 
   function pyr_uop make_load(int thread, int src0, int src1, int dest_bank, bit hit,
