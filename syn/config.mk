@@ -26,3 +26,6 @@ export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# The queue loops over entry pairs, past slang's default unroll limit
+export SYNTH_SLANG_ARGS = --unroll-limit=100000
