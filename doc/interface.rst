@@ -282,7 +282,11 @@ Ports
 
 Every ``perf_`` output counts the events of the previous cycle. A micro-op
 killed for several reasons in one cycle is counted once, under the first of
-read, write, group and miss that applies.
+read, write, group and miss that applies. A miss can kill micro-ops in two
+stages at once, up to 2W, so ``perf_kill_miss`` saturates at its largest
+value. Kills are counted in the cycle they are applied, which is the read
+cycle of a conflicting micro-op and the arbitration cycle of a following group
+or of a micro-op that carries a missed load's bit.
 
 Timing
 ------
