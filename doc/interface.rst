@@ -285,8 +285,9 @@ killed for several reasons in one cycle is counted once, under the first of
 read, write, group and miss that applies. A miss can kill micro-ops in two
 stages at once, up to 2W, so ``perf_kill_miss`` saturates at its largest
 value. Kills are counted in the cycle they are applied, which is the read
-cycle of a conflicting micro-op and the arbitration cycle of a following group
-or of a micro-op that carries a missed load's bit.
+cycle of a conflicting micro-op, the arbitration cycle of a following group,
+and either cycle for a micro-op that carries a missed load's bit. The counts
+appear on the outputs one cycle later.
 
 Timing
 ------
