@@ -787,13 +787,13 @@ module pyr_sched #(
   assign pass_set = pass_set_bits;
   assign pass_tag = pass_tag_bits;
 
-  // Decode kills and departures for the guard
+  // Decode kills and departures for the guard, counting a free entry as gone
   reg [IQ_ENTRIES-1:0] entry_killed;
   reg [IQ_ENTRIES-1:0] entry_leave;
 
   always @(*) begin
     entry_killed = {IQ_ENTRIES{1'b0}};
-    entry_leave  = entry_flush;
+    entry_leave  = entry_flush | ~entry_valid;
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
       if (ar_kill[p]) begin
         entry_killed[ar_entry_reg[p*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;

@@ -63,7 +63,9 @@ module pyr_sched_guard #(
   reg [THREAD_BITS-1:0] pointer_reg;
   reg perf_guard_reg;
 
-  // Drop the guard once its micro-op has left the queue
+  // Drop the guard once its micro-op has left the queue. The watched entry
+  // is a cycle old, so a thread whose entry is gone or leaving asks for
+  // nothing, because a guard started on it would never drop.
   wire drop = active_reg & entry_leave[entry_reg];
 
   // Watch the oldest settled micro-op of each thread
@@ -94,7 +96,7 @@ module pyr_sched_guard #(
     for (t = 0; t < THREADS; t = t + 1) begin
       kills_next[t*KILL_BITS+:KILL_BITS] = kills_reg[t*KILL_BITS+:KILL_BITS];
       wait_next[t*WAIT_BITS+:WAIT_BITS] = wait_reg[t*WAIT_BITS+:WAIT_BITS];
-      request[t] = watch_valid_reg[t]
+      request[t] = watch_valid_reg[t] & ~entry_leave[watch_entry_reg[t*ENTRY_BITS+:ENTRY_BITS]]
           & ((kills_reg[t*KILL_BITS+:KILL_BITS] >= GUARD_KILLS)
           | (wait_reg[t*WAIT_BITS+:WAIT_BITS] >= GUARD_WAIT));
       if (watch_valid_next[t] != watch_valid_reg[t]
