@@ -194,38 +194,134 @@ module pyr_sched #(
   integer l;
   integer o;
 
-  // Bind each slot to the least loaded port of its class
-  reg [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] load_level;
-  reg [ISSUE_WIDTH*PORT_BITS-1:0] bound_port;
+  // Ports that carry more than one class
+  function integer count_mixed;
+    input integer ports;
+    integer m;
+    begin
+      count_mixed = 0;
+      for (m = 0; m < ports; m = m + 1) begin
+        count_mixed = count_mixed + mixed_port(m);
+      end
+    end
+  endfunction
+
+  localparam MIXED_PORTS = count_mixed(ISSUE_WIDTH);
+
+  // Mark two-beat reads
   reg [ISSUE_WIDTH-1:0] two_beat;
-  reg found;
-  reg [PORT_BITS-1:0] best;
 
   always @(*) begin
-    load_level = port_count;
-    bound_port = {ISSUE_WIDTH * PORT_BITS{1'b0}};
     for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-      found = 1'b0;
-      best  = {PORT_BITS{1'b0}};
-      for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-        if (carries(
-                p, s_disp_class[k*CLASS_BITS+:CLASS_BITS]
-            ) && (!found || load_level[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] <
-                  load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS])) begin
-          found = 1'b1;
-          best  = p[PORT_BITS-1:0];
-        end
-      end
-      bound_port[k*PORT_BITS+:PORT_BITS] = best;
-      if (s_disp_valid[k]) begin
-        load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-            load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS] + 1'b1;
-      end
       two_beat[k] = (TWO_BEAT == 1) && s_disp_src0_valid[k] && s_disp_src1_valid[k]
           && (s_disp_src0_tag[k*TAG_BITS+:TAG_BITS] != s_disp_src1_tag[k*TAG_BITS+:TAG_BITS])
           && (s_disp_src0_tag[k*TAG_BITS+:BANK_BITS] == s_disp_src1_tag[k*TAG_BITS+:BANK_BITS]);
     end
   end
+
+  // Bind each slot to the least loaded port of its class
+  reg [ISSUE_WIDTH*PORT_BITS-1:0] bound_port;
+
+  generate
+    if (MIXED_PORTS == 0) begin : g_bind_rank
+      localparam SUM_BITS = $clog2(ISSUE_WIDTH * ISSUE_WIDTH + 1);
+      localparam LEVEL_BITS = OCCUPANCY_BITS + 1;
+      localparam [SUM_BITS-1:0] SUM_LIMIT = ISSUE_WIDTH[SUM_BITS-1:0];
+
+      // Find the port of every pick of a class from the registered counts.
+      // Successive picks of one class walk the levels (count + j, port) in
+      // order, so pick r lands on port p at level count_p + j when exactly r
+      // levels of the other ports of the class lie below it.
+      reg [ISSUE_WIDTH*ISSUE_WIDTH-1:0] pick_port;
+      reg [SUM_BITS-1:0] below;
+      reg [LEVEL_BITS-1:0] level;
+      reg [LEVEL_BITS-1:0] other;
+      integer j;
+      integer q;
+      integer r;
+
+      always @(*) begin
+        pick_port = {ISSUE_WIDTH * ISSUE_WIDTH{1'b0}};
+        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
+          for (j = 0; j < ISSUE_WIDTH; j = j + 1) begin
+            below = j[SUM_BITS-1:0];
+            for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin
+              if (q != p && PORT_CLASSES[q*MASK_BITS+:MASK_BITS]
+                  == PORT_CLASSES[p*MASK_BITS+:MASK_BITS]) begin
+                level = {1'b0, port_count[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]} + j[LEVEL_BITS-1:0];
+                if (q < p) begin
+                  level = level + 1'b1;
+                end
+                other = {1'b0, port_count[q*OCCUPANCY_BITS+:OCCUPANCY_BITS]};
+                if (level > other + SUM_LIMIT) begin
+                  below = below + SUM_LIMIT;
+                end else if (level > other) begin
+                  below = below + level[SUM_BITS-1:0] - other[SUM_BITS-1:0];
+                end
+              end
+            end
+            for (r = 0; r < ISSUE_WIDTH; r = r + 1) begin
+              if (below == r[SUM_BITS-1:0]) begin
+                pick_port[p*ISSUE_WIDTH+r] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      // Rank each slot among the valid lower slots of its class
+      reg [  PORT_BITS-1:0] rank;
+      reg [ISSUE_WIDTH-1:0] pick_row;
+
+      always @(*) begin
+        for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
+          rank = {PORT_BITS{1'b0}};
+          for (j = 0; j < k; j = j + 1) begin
+            if (s_disp_valid[j] && s_disp_class[j*CLASS_BITS+:CLASS_BITS]
+                == s_disp_class[k*CLASS_BITS+:CLASS_BITS]) begin
+              rank = rank + 1'b1;
+            end
+          end
+          bound_port[k*PORT_BITS+:PORT_BITS] = {PORT_BITS{1'b0}};
+          for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
+            pick_row = pick_port[p*ISSUE_WIDTH+:ISSUE_WIDTH];
+            if (carries(p, s_disp_class[k*CLASS_BITS+:CLASS_BITS]) && pick_row[rank]) begin
+              bound_port[k*PORT_BITS+:PORT_BITS] = p[PORT_BITS-1:0];
+            end
+          end
+        end
+      end
+    end else begin : g_bind_chain
+      // A port shared by classes links the picks of all slots, so they are
+      // made one after another. The shipped builds of this kind are at most
+      // four wide.
+      reg [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] load_level;
+      reg found;
+      reg [PORT_BITS-1:0] best;
+
+      always @(*) begin
+        load_level = port_count;
+        for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
+          found = 1'b0;
+          best  = {PORT_BITS{1'b0}};
+          for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
+            if (carries(
+                    p, s_disp_class[k*CLASS_BITS+:CLASS_BITS]
+                ) && (!found || load_level[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] <
+                      load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS])) begin
+              found = 1'b1;
+              best  = p[PORT_BITS-1:0];
+            end
+          end
+          bound_port[k*PORT_BITS+:PORT_BITS] = best;
+          if (s_disp_valid[k]) begin
+            load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
+                load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS] + 1'b1;
+          end
+        end
+      end
+    end
+  endgenerate
 
   assign disp_port = bound_port;
   assign disp_two_beat = two_beat;
