@@ -406,16 +406,17 @@ module pyr_iq #(
     end
   end
 
-  // Credit flushed entries one cycle late, to keep the popcount off the
-  // flush path. Counts are then pessimistic for that cycle, which only
-  // holds dispatch ready low a cycle longer.
+  // Credit flushed entries to the free and thread counts one cycle late, to
+  // keep the popcount off the ready path. Ready is only pessimistic for that
+  // cycle. The port counts take the credit at once, because the group
+  // dispatched in the next cycle is bound from them.
   reg [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] flushed_port;
   wire [OCCUPANCY_BITS-1:0] flushed_total = count_entries(flushed_reg);
 
   always @(*) begin
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
       flushed_port[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-          count_entries(flushed_reg & port_match(p[PORT_BITS-1:0]));
+          count_entries(flushed & port_match(p[PORT_BITS-1:0]));
     end
   end
 
