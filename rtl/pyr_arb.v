@@ -158,6 +158,7 @@ module pyr_arb #(
   reg [ISSUE_WIDTH-1:0] beat_read_next;
   reg [BANKS-1:0] bank_busy_reg;
   wire [BANKS-1:0] bank_busy_next;
+  wire [BANKS-1:0] bank_busy_live;
 
   // Read ports
   wire [ISSUE_WIDTH-1:0] read_conflict;
@@ -196,7 +197,7 @@ module pyr_arb #(
       .two_beat(two_beat),
       .skip(ar_skip),
       .older(ar_older),
-      .bank_busy(bank_busy_reg),
+      .bank_busy(bank_busy_live),
       .read_conflict(read_conflict),
       .bank_read_en(bank_read_en),
       .bank_read_row(bank_read_row),
@@ -294,6 +295,28 @@ module pyr_arb #(
       .fill_claim_tag(fill_claim_tag),
       .fill_claim_data(fill_claim_data)
   );
+
+  // Reserve second-beat ports only for reads that pass arbitration, and free
+  // the port again when the first beat is killed by a miss or removed
+  reg [BANKS-1:0] beat_lost_write;
+  reg [BANKS-1:0] beat_dropped;
+
+  always @* begin : second_beat_ports
+    integer u;
+    beat_lost_write = {BANKS{1'b0}};
+    beat_dropped = {BANKS{1'b0}};
+    for (u = 0; u < ISSUE_WIDTH; u = u + 1) begin
+      if (beat_read[u] && write_conflict[u]) begin
+        beat_lost_write[ar_src1_tag[u*TAG_BITS+:BANK_BITS]] = 1'b1;
+      end
+      if (rd_valid_reg[u] && !rd_last_reg[u] && beat_read_reg[u] && !rd_conflict_read_reg[u]
+          && !rd_conflict_write_reg[u] && (rd_kill[u] || rd_flush[u])) begin
+        beat_dropped[rd_src1_tag_reg[u*TAG_BITS+:BANK_BITS]] = 1'b1;
+      end
+    end
+  end
+
+  assign bank_busy_live = bank_busy_reg & ~beat_dropped;
 
   // Continue two-beat reads that survived their first cycle
   wire [ISSUE_WIDTH-1:0] second_beat = (TWO_BEAT != 0) ?
@@ -421,7 +444,7 @@ module pyr_arb #(
       rd_bank_read_en_reg <= rd_bank_read_en_next;
       rd_slot_read_reg <= rd_slot_read_next;
       beat_read_reg <= beat_read_next;
-      bank_busy_reg <= bank_busy_next;
+      bank_busy_reg <= bank_busy_next & ~beat_lost_write;
     end
   end
 

@@ -242,11 +242,12 @@ module pyr_arb_read #(
     end
   endgenerate
 
+  // Keep the port for second beats whose first beat got its ports
   always @* begin : mark_beat_busy
     integer u;
     beat_busy = {BANKS{1'b0}};
     for (u = 0; u < ISSUE_WIDTH; u = u + 1) begin
-      if (beat_read[u]) begin
+      if (beat_read[u] && !read_conflict[u]) begin
         beat_busy = beat_busy | bank_hit[(2*u+1)*BANKS+:BANKS];
       end
     end
