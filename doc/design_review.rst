@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and again later from a second reading of both.
-Each row is a case that broke the plan, worked through cycle by cycle, with the
-fix now in the design and the test or run that covers it. Cycles count from
-the producer's select unless stated. Tests are top-level tests of
-``dv/tests/cases/tests.txt`` on the default build unless a build is named.
+The architecture was reviewed before any design work by reviewers who had
+only the requirements and the architecture, and again later from a second
+reading of both. Each row is a case that broke the architecture as first
+written, worked through cycle by cycle, with the fix now in the design and the
+test or run that covers it. Cycles count from the producer's select unless
+stated. Tests are top-level tests of ``dv/tests/cases/tests.txt`` on the
+default build unless a build is named.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +95,7 @@ the producer's select unless stated. Tests are top-level tests of
      - Each source records the lane and age of its wakeup, and withdrawal is
        an AND against registered kill state. A broadcast in a dispatch cycle
        is caught from a registered copy a cycle later.
-     - ``make synth`` (loop path reported)
+     - ``syn/synth.sh`` (loop path reported); not yet completed at full size
    * - Guard counters kept running during other threads' guards, and a cycle
        count alone fired on ordinary port queueing.
      - target
@@ -106,7 +107,7 @@ the producer's select unless stated. Tests are top-level tests of
      - minor
      - Units under 40,000 cells are laid out at default size, the block at a
        reduced size, and full-size synthesis keeps a stated slack margin.
-     - ``make synth``, ``make pnr``
+     - ``syn/synth.sh``; layout not yet run
    * - A non-load class of latency 5 or 6 would set the scoreboard before its
        own broadcast.
      - data corruption
