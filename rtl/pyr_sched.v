@@ -225,19 +225,47 @@ module pyr_sched #(
   generate
     if (MIXED_PORTS == 0) begin : g_bind_rank
       localparam SUM_BITS = $clog2(ISSUE_WIDTH * ISSUE_WIDTH + 1);
-      localparam LEVEL_BITS = OCCUPANCY_BITS + 1;
-      localparam [SUM_BITS-1:0] SUM_LIMIT = ISSUE_WIDTH[SUM_BITS-1:0];
+      localparam LEVEL_BITS = OCCUPANCY_BITS + 2;
+      localparam SPAN = 2 * ISSUE_WIDTH;
+      localparam [LEVEL_BITS-1:0] LEVEL_WIDTH = ISSUE_WIDTH[LEVEL_BITS-1:0];
+      localparam [LEVEL_BITS-1:0] LEVEL_SPAN = SPAN[LEVEL_BITS-1:0];
+      localparam [SUM_BITS-1:0] GAP_WIDTH = ISSUE_WIDTH[SUM_BITS-1:0];
+      localparam [SUM_BITS-1:0] GAP_SPAN = SPAN[SUM_BITS-1:0];
 
-      // Find the port of every pick of a class from the registered counts.
-      // Successive picks of one class walk the levels (count + j, port) in
-      // order, so pick r lands on port p at level count_p + j when exactly r
-      // levels of the other ports of the class lie below it.
-      reg [ISSUE_WIDTH*ISSUE_WIDTH-1:0] pick_port;
-      reg [SUM_BITS-1:0] below;
+      // Compare each pair of ports of a class once. The gap is the count of
+      // port p less that of port q, plus one when q is the lower port, held
+      // as an offset of W and clamped to 0..2W.
+      reg [ISSUE_WIDTH*ISSUE_WIDTH*SUM_BITS-1:0] gap;
       reg [LEVEL_BITS-1:0] level;
       reg [LEVEL_BITS-1:0] other;
-      integer j;
       integer q;
+
+      always @(*) begin
+        gap = {ISSUE_WIDTH * ISSUE_WIDTH * SUM_BITS{1'b0}};
+        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
+          for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin
+            level = {2'b00, port_count[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]} + LEVEL_WIDTH;
+            if (q < p) begin
+              level = level + 1'b1;
+            end
+            other = {2'b00, port_count[q*OCCUPANCY_BITS+:OCCUPANCY_BITS]};
+            if (level >= other + LEVEL_SPAN) begin
+              gap[(p*ISSUE_WIDTH+q)*SUM_BITS+:SUM_BITS] = GAP_SPAN;
+            end else if (level > other) begin
+              gap[(p*ISSUE_WIDTH+q)*SUM_BITS+:SUM_BITS] = level[SUM_BITS-1:0] - other[SUM_BITS-1:0];
+            end
+          end
+        end
+      end
+
+      // Find the port of every pick of a class. Successive picks of one class
+      // walk the levels (count + j, port) in order, so pick r lands on port p
+      // at level count_p + j when exactly r levels of the other ports of the
+      // class lie below it.
+      reg [ISSUE_WIDTH*ISSUE_WIDTH-1:0] pick_port;
+      reg [SUM_BITS-1:0] below;
+      reg [SUM_BITS-1:0] reach;
+      integer j;
       integer r;
 
       always @(*) begin
@@ -248,15 +276,11 @@ module pyr_sched #(
             for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin
               if (q != p && PORT_CLASSES[q*MASK_BITS+:MASK_BITS]
                   == PORT_CLASSES[p*MASK_BITS+:MASK_BITS]) begin
-                level = {1'b0, port_count[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]} + j[LEVEL_BITS-1:0];
-                if (q < p) begin
-                  level = level + 1'b1;
-                end
-                other = {1'b0, port_count[q*OCCUPANCY_BITS+:OCCUPANCY_BITS]};
-                if (level > other + SUM_LIMIT) begin
-                  below = below + SUM_LIMIT;
-                end else if (level > other) begin
-                  below = below + level[SUM_BITS-1:0] - other[SUM_BITS-1:0];
+                reach = gap[(p*ISSUE_WIDTH+q)*SUM_BITS+:SUM_BITS] + j[SUM_BITS-1:0];
+                if (reach >= GAP_SPAN) begin
+                  below = below + GAP_WIDTH;
+                end else if (reach > GAP_WIDTH) begin
+                  below = below + reach - GAP_WIDTH;
                 end
               end
             end
