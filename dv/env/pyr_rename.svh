@@ -7,6 +7,9 @@ class pyr_rename;
   // Destination policy: rotate over the banks, or draw any free tag
   bit random_dest;
 
+  // Prefer the lowest hot_banks banks, to provoke bank conflicts
+  int hot_banks;
+
   int map[][];
   int committed_map[][];
   int rob_next[];
@@ -101,6 +104,18 @@ class pyr_rename;
   function int allocate_tag();
     int tag;
     if (free_count == 0) return -1;
+
+    // Draw from a hot bank while one has a free tag
+    if (hot_banks > 0) begin
+      int hot[$];
+      for (int b = 0; b < hot_banks && b < cfg.banks; b++) if (free_tags[b].size() > 0) hot.push_back(b);
+      if (hot.size() > 0) begin
+        tag = free_tags[hot[$urandom_range(hot.size() - 1)]].pop_front();
+        is_free[tag] = 0;
+        free_count--;
+        return tag;
+      end
+    end
 
     // Draw any free tag
     if (random_dest) begin

@@ -151,6 +151,7 @@ class pyr_test_base;
     if ($value$plusargs("flush_rate=%d", value)) env.flush_per_mille = value;
     if ($value$plusargs("hit=%d", value)) env.loads.hit_percent = value;
     if ($value$plusargs("fill_delay=%d", value)) env.loads.fill_delay_max = value;
+    if ($value$plusargs("hot_banks=%d", value)) env.rename.hot_banks = value;
   endfunction
 
   // Outcome

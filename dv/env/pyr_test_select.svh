@@ -10,6 +10,10 @@ function automatic pyr_test_base pyr_create_test(string name, pyr_tb_env env);
       pyr_test_random_flush test = new(env);
       return test;
     end
+    "random_hot": begin
+      pyr_test_random_hot test = new(env);
+      return test;
+    end
     "reset_traffic": begin
       pyr_test_reset_traffic test = new(env);
       return test;

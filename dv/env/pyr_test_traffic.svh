@@ -5,8 +5,10 @@ class pyr_test_random extends pyr_test_base;
     super.new(env);
   endfunction
 
+  // Random destinations meet in banks far more often than rotating ones
   virtual function void configure();
     random_flushes(1, 4);
+    env.rename.random_dest = 1;
   endfunction
 
   virtual task run();
@@ -36,6 +38,19 @@ class pyr_test_random_flush extends pyr_test_random;
   endfunction
 endclass
 
+// Destinations and so sources crowd into two banks
+class pyr_test_random_hot extends pyr_test_random;
+  function new(pyr_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    random_flushes(1, 4);
+    env.rename.hot_banks = 2;
+    env.traffic.source_percent = 90;
+  endfunction
+endclass
+
 class pyr_test_reset_traffic extends pyr_test_random;
   int resets = 3;
 
@@ -46,6 +61,7 @@ class pyr_test_reset_traffic extends pyr_test_random;
   virtual function void configure();
     random_flushes(1, 20);
     env.loads.hit_percent = 70;
+    env.rename.random_dest = 1;
   endfunction
 
   virtual task run();
