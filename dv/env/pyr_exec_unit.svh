@@ -30,10 +30,10 @@ class pyr_exec_unit;
   endfunction
 
   // Compute an ALU or multiply result from what the issue port showed
-  function void issue(int cycle, int port, int cls, int opcode, int thread, int rob,
-                      bit [63:0] op0, bit [63:0] op1);
-    schedule(cycle + cfg.latency(cls), port,
-             pyr_exec_value(cls, opcode, thread, rob, op0, op1, cfg.data_bits));
+  function void issue(int cycle, int port, int cls, int opcode, int thread, int rob, bit [63:0] op0,
+                      bit [63:0] op1);
+    bit [63:0] value = pyr_exec_value(cls, opcode, thread, rob, op0, op1, cfg.data_bits);
+    schedule(cycle + cfg.latency(cls), port, value);
   endfunction
 
   function bit result(int cycle, int port, output bit [63:0] data);

@@ -36,7 +36,7 @@ class pyr_load_unit;
   int misses;
 
   function new(pyr_tb_cfg cfg, pyr_exec_unit exec);
-    this.cfg = cfg;
+    this.cfg  = cfg;
     this.exec = exec;
   endfunction
 
@@ -83,7 +83,7 @@ class pyr_load_unit;
     end
 
     if (uop != null) begin
-      uop.load_hit = int'(op.hit);
+      uop.load_hit   = int'(op.hit);
       uop.fill_delay = op.delay;
     end
     loads++;

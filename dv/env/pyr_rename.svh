@@ -33,7 +33,7 @@ class pyr_rename;
   int prologue_next[];
 
   function new(pyr_tb_cfg cfg);
-    this.cfg = cfg;
+    this.cfg  = cfg;
     arch_regs = cfg.pregs / (2 * cfg.threads);
     if (arch_regs > 32) arch_regs = 32;
     map = new[cfg.threads];
@@ -80,7 +80,7 @@ class pyr_rename;
       is_free[tag] = 1;
       free_tags[cfg.bank(tag)].push_back(tag);
     end
-    free_count = cfg.pregs;
+    free_count  = cfg.pregs;
     rotate_bank = 0;
   endfunction
 
@@ -95,7 +95,7 @@ class pyr_rename;
       $display("[env] error: tag %0d released twice", tag);
       return;
     end
-    is_free[tag] = 1;
+    is_free[tag]  = 1;
     producer[tag] = null;
     free_tags[cfg.bank(tag)].push_back(tag);
     free_count++;
@@ -108,9 +108,11 @@ class pyr_rename;
     // Draw from a hot bank while one has a free tag
     if (hot_banks > 0) begin
       int hot[$];
-      for (int b = 0; b < hot_banks && b < cfg.banks; b++) if (free_tags[b].size() > 0) hot.push_back(b);
+      for (int b = 0; b < hot_banks && b < cfg.banks; b++) begin
+        if (free_tags[b].size() > 0) hot.push_back(b);
+      end
       if (hot.size() > 0) begin
-        tag = free_tags[hot[$urandom_range(hot.size() - 1)]].pop_front();
+        tag = free_tags[hot[$urandom_range(hot.size()-1)]].pop_front();
         is_free[tag] = 0;
         free_count--;
         return tag;
@@ -128,9 +130,8 @@ class pyr_rename;
         end
         pick -= free_tags[b].size();
       end
-
-    // Take the next bank in turn, skipping empty ones
     end else begin
+      // Take the next bank in turn, skipping empty ones
       while (free_tags[rotate_bank].size() == 0) rotate_bank = (rotate_bank + 1) & (cfg.banks - 1);
       tag = free_tags[rotate_bank].pop_front();
       rotate_bank = (rotate_bank + 1) & (cfg.banks - 1);
@@ -190,7 +191,7 @@ class pyr_rename;
 
   function void set_source_tag(pyr_uop u, int s, int tag);
     u.src_valid[s] = 1;
-    u.src_tag[s] = tag;
+    u.src_tag[s]   = tag;
     u.src_ready[s] = tag_ready(tag);
   endfunction
 
@@ -263,9 +264,16 @@ class pyr_rename;
     return count;
   endfunction
 
+  function bit youngest_after(int thread, int rob);
+    if (rob_list[thread].size() == 0) return 0;
+    return cfg.rob_younger(rob_list[thread][$].rob, rob);
+  endfunction
+
   // Remove every micro-op of a thread younger than rob, youngest first
   function void recover(int thread, int rob, ref pyr_uop removed[$]);
-    while (rob_list[thread].size() > 0 && cfg.rob_younger(rob_list[thread][$].rob, rob)) begin
+    while (youngest_after(
+        thread, rob
+    )) begin
       pyr_uop u = rob_list[thread].pop_back();
       u.removed = 1;
       live.delete(key(u.thread, u.rob));

@@ -100,7 +100,21 @@ class pyr_tb_cfg;
     for (int p = issue_width - 1; p >= 0; p--) masks = {masks, $sformatf("%0d", port_mask[p])};
     return $sformatf(
         "T=%0d PREGS=%0d BANKS=%0d %0dR%0dW W=%0d D=%0d IQ=%0d/%0d LAT=%0d/%0d/%0d SKIP=%0d SHARE=%0d PORTS=%s",
-        threads, pregs, banks, read_ports, write_ports, issue_width, data_bits, iq_entries,
-        iq_thread_cap, lat_alu, lat_mul, lat_load, bypass_skip, read_share, masks);
+        threads,
+        pregs,
+        banks,
+        read_ports,
+        write_ports,
+        issue_width,
+        data_bits,
+        iq_entries,
+        iq_thread_cap,
+        lat_alu,
+        lat_mul,
+        lat_load,
+        bypass_skip,
+        read_share,
+        masks
+    );
   endfunction
 endclass

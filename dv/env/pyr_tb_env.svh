@@ -47,11 +47,16 @@ class pyr_perf_counts;
   endfunction
 
   function void print(string label);
+    real read = share(kill_read);
+    real write = share(kill_write);
+    real group = share(kill_group);
+    real miss = share(kill_miss);
     $display("[perf] %s: %0d cycles, %0d completed (%0.3f per cycle), %0d selected", label, cycles,
              completed, per_cycle(), selected);
-    $display("[perf] %s: kills read %0d (%0.2f%%), write %0d (%0.2f%%), group %0d (%0.2f%%), miss %0d (%0.2f%%), guard cycles %0d",
-             label, kill_read, share(kill_read), kill_write, share(kill_write), kill_group,
-             share(kill_group), kill_miss, share(kill_miss), guard);
+    $display("[perf] %s: kills read %0d (%0.2f%%), write %0d (%0.2f%%), group %0d (%0.2f%%)",
+             label, kill_read, read, kill_write, write, kill_group, group);
+    $display("[perf] %s: kills miss %0d (%0.2f%%), guard cycles %0d", label, kill_miss, miss,
+             guard);
     $display("[perf] %s: bank-conflict kills %0.2f%% of selected", label, bank_share());
   endfunction
 endclass
@@ -201,7 +206,7 @@ class pyr_tb_env;
       vif.disp_class[p] = 2'($urandom());
       for (int s = 0; s < 2; s++) begin
         vif.disp_src_valid[p][s] = 1'($urandom());
-        vif.disp_src_tag[p][s] = 9'($urandom());
+        vif.disp_src_tag[p][s]   = 9'($urandom());
         vif.disp_src_ready[p][s] = 1'($urandom());
       end
       vif.disp_dest_valid[p] = 1'($urandom());
@@ -280,14 +285,14 @@ class pyr_tb_env;
       bit [63:0] data;
       if (exec.result(cycle, p, data)) begin
         vif.result_valid[p] = 1;
-        vif.result_data[p] = data;
+        vif.result_data[p]  = data;
       end
     end
     for (int n = 0; n < cfg.load_ports; n++) begin
       resolved[n] = loads.resolution(cycle, n);
       if (resolved[n] != null) begin
         vif.ldres_valid[n] = 1;
-        vif.ldres_hit[n] = resolved[n].hit;
+        vif.ldres_hit[n]   = resolved[n].hit;
       end
     end
   endfunction
@@ -308,6 +313,7 @@ class pyr_tb_env;
     pyr_flush_request request;
     int thread;
     int rob = -1;
+    bit aim;
 
     foreach (flush_requests[i]) begin
       if (flush_requests[i].at_cycle < 0 || flush_requests[i].at_cycle == cycle) begin
@@ -325,8 +331,9 @@ class pyr_tb_env;
     if (!flush_enabled || $urandom_range(999) >= flush_per_mille) return null;
 
     // Aim some flushes at the load whose fill is on offer
-    if (loads.offered != null && loads.offered.uop != null && !loads.offered.uop.removed &&
-        flush_thread_mask[loads.offered.thread] && $urandom_range(99) < flush_fill_percent) begin
+    aim = $urandom_range(99) < flush_fill_percent;
+    if (aim && loads.offered != null && loads.offered.uop != null && !loads.offered.uop.removed &&
+        flush_thread_mask[loads.offered.thread]) begin
       thread = loads.offered.thread;
       foreach (rename.rob_list[thread][i]) begin
         if (rename.rob_list[thread][i] == loads.offered.uop) begin
@@ -379,10 +386,11 @@ class pyr_tb_env;
     while (slots.size() < cfg.issue_width) begin
       eligible.delete();
       for (int t = 0; t < cfg.threads; t++) begin
-        if (ready[t] && rename.prologue_pending(t) && rename.can_allocate(t, 1)) eligible.push_back(t);
+        if (ready[t] && rename.prologue_pending(t) && rename.can_allocate(t, 1))
+          eligible.push_back(t);
       end
       if (eligible.size() == 0) break;
-      slots.push_back(rename.prologue_uop(eligible[$urandom_range(eligible.size() - 1)]));
+      slots.push_back(rename.prologue_uop(eligible[$urandom_range(eligible.size()-1)]));
     end
 
     // Random traffic in the slots left
@@ -403,8 +411,8 @@ class pyr_tb_env;
       for (int s = 0; s < 2; s++) begin
         if (!slots[i].src_valid[s] || slots[i].prologue) continue;
         for (int j = 0; j < i; j++) begin
-          if (slots[j].dest_valid && slots[j].dest_tag == slots[i].src_tag[s] &&
-              $urandom_range(99) < traffic.same_group_ready_percent)
+          bit raise = $urandom_range(99) < traffic.same_group_ready_percent;
+          if (raise && slots[j].dest_valid && slots[j].dest_tag == slots[i].src_tag[s])
             slots[i].src_ready[s] = 1;
         end
       end
@@ -421,11 +429,11 @@ class pyr_tb_env;
       vif.disp_class[p] = 2'(u.cls);
       for (int s = 0; s < 2; s++) begin
         vif.disp_src_valid[p][s] = u.src_valid[s];
-        vif.disp_src_tag[p][s] = u.src_valid[s] ? 9'(u.src_tag[s]) : 9'($urandom());
+        vif.disp_src_tag[p][s]   = u.src_valid[s] ? 9'(u.src_tag[s]) : 9'($urandom());
         vif.disp_src_ready[p][s] = u.src_valid[s] ? u.src_ready[s] : 1'($urandom());
       end
       vif.disp_dest_valid[p] = u.dest_valid;
-      vif.disp_dest_tag[p] = u.dest_valid ? 9'(u.dest_tag) : 9'($urandom());
+      vif.disp_dest_tag[p]   = u.dest_valid ? 9'(u.dest_tag) : 9'($urandom());
     end
   endfunction
 
@@ -440,10 +448,10 @@ class pyr_tb_env;
       ref_model.issue(p, issue_thread[p], issue_rob[p], issue_opcode[p], issue_class[p],
                       issue_dest_valid[p], issue_dest_tag[p], issue_operand[p][0],
                       issue_operand[p][1]);
-      op = issue_operand[p];
+      op  = issue_operand[p];
       cls = issue_class[p];
       tag = issue_dest_tag[p];
-      u = rename.find(issue_thread[p], issue_rob[p]);
+      u   = rename.find(issue_thread[p], issue_rob[p]);
       if (u != null) begin
         u.issued = 1;
         u.issue_cycle = cycle;
@@ -509,12 +517,12 @@ class pyr_tb_env;
     if (live_outputs) drive_results(resolved);
     if (after_reset == 1) begin
       for (int p = 0; p < cfg.issue_width; p++) vif.result_valid[p] = 1'($urandom());
-      vif.fill_valid = 1;
-      vif.fill_thread = 3'($urandom_range(cfg.threads - 1));
-      vif.flush_valid = 1;
+      vif.fill_valid   = 1;
+      vif.fill_thread  = 3'($urandom_range(cfg.threads - 1));
+      vif.flush_valid  = 1;
       vif.flush_thread = 3'($urandom_range(cfg.threads - 1));
     end else if (!rst_now) begin
-      fill = drive_fill();
+      fill  = drive_fill();
       flush = choose_flush();
       if (flush != null) begin
         vif.flush_valid = 1;
@@ -603,8 +611,11 @@ class pyr_tb_env;
     if (rename.outstanding() == 0 || rst_now) last_progress = cycle;
     if (cycle - last_progress > hang_limit) begin
       show_outstanding();
-      fail_now($sformatf("no completion for %0d cycles with %0d micro-ops outstanding", hang_limit,
-                         rename.outstanding()));
+      fail_now($sformatf(
+               "no completion for %0d cycles with %0d micro-ops outstanding",
+               hang_limit,
+               rename.outstanding()
+               ));
     end
     if (cycle > cycle_limit) fail_now($sformatf("cycle limit %0d reached", cycle_limit));
     if (error_count() >= error_limit) fail_now($sformatf("%0d errors", error_count()));
@@ -617,25 +628,48 @@ class pyr_tb_env;
                            pyr_flush_request flush);
     for (int lane = 0; lane <= 2 * cfg.issue_width; lane++) begin
       if (cmpl_valid[lane])
-        $display("[trace] %0d complete lane %0d t%0d rob 0x%0h", cycle, lane, cmpl_thread[lane],
-                 cmpl_rob[lane]);
+        $display(
+            "[trace] %0d complete lane %0d t%0d rob 0x%0h",
+            cycle,
+            lane,
+            cmpl_thread[lane],
+            cmpl_rob[lane]
+        );
     end
     for (int p = 0; p < cfg.issue_width; p++) begin
       if (issue_valid[p])
-        $display("[trace] %0d issue port %0d t%0d rob 0x%0h cls %0d dest %0d/%0d", cycle, p,
-                 issue_thread[p], issue_rob[p], issue_class[p], issue_dest_valid[p],
-                 issue_dest_tag[p]);
+        $display(
+            "[trace] %0d issue port %0d t%0d rob 0x%0h cls %0d dest %0d/%0d",
+            cycle,
+            p,
+            issue_thread[p],
+            issue_rob[p],
+            issue_class[p],
+            issue_dest_valid[p],
+            issue_dest_tag[p]
+        );
     end
     for (int n = 0; n < cfg.load_ports; n++) begin
       if (resolved[n] != null)
-        $display("[trace] %0d resolve load %0d t%0d rob 0x%0h hit %0d", cycle, n,
-                 resolved[n].thread, resolved[n].rob, resolved[n].hit);
+        $display(
+            "[trace] %0d resolve load %0d t%0d rob 0x%0h hit %0d",
+            cycle,
+            n,
+            resolved[n].thread,
+            resolved[n].rob,
+            resolved[n].hit
+        );
     end
     if (fill != null)
-      $display("[trace] %0d fill t%0d rob 0x%0h tag %0d ready %0d", cycle, fill.thread, fill.rob,
-               fill.tag, fill_ready);
-    if (flush != null)
-      $display("[trace] %0d flush t%0d rob 0x%0h", cycle, flush.thread, flush.rob);
+      $display(
+          "[trace] %0d fill t%0d rob 0x%0h tag %0d ready %0d",
+          cycle,
+          fill.thread,
+          fill.rob,
+          fill.tag,
+          fill_ready
+      );
+    if (flush != null) $display("[trace] %0d flush t%0d rob 0x%0h", cycle, flush.thread, flush.rob);
     foreach (slots[i]) $display("[trace] %0d dispatch slot %0d %s", cycle, i, slots[i].describe());
   endfunction
 
@@ -652,17 +686,26 @@ class pyr_tb_env;
           pyr_uop source;
           if (!u.src_valid[s]) continue;
           source = rename.producer[u.src_tag[s]];
-          if (source == null) $display("[env]   source %0d: tag %0d holds a value", s, u.src_tag[s]);
+          if (source == null)
+            $display("[env]   source %0d: tag %0d holds a value", s, u.src_tag[s]);
           else
-            $display("[env]   source %0d: ready bit %0d, producer %s %s", s, u.src_ready[s],
-                     source.describe(), source.completed ? "completed" : "not completed");
+            $display(
+                "[env]   source %0d: ready bit %0d, producer %s %s",
+                s,
+                u.src_ready[s],
+                source.describe(),
+                source.completed ? "completed" : "not completed"
+            );
         end
         if (++shown == 4) break;
       end
     end
     if (loads.offered != null)
-      $display("[env] outstanding: fill on offer for t%0d rob 0x%0h", loads.offered.thread,
-               loads.offered.rob);
+      $display(
+          "[env] outstanding: fill on offer for t%0d rob 0x%0h",
+          loads.offered.thread,
+          loads.offered.rob
+      );
     $display("[env] outstanding: %0d fills waiting, %0d resolutions due", loads.fills.size(),
              loads.resolutions.size());
   endfunction
@@ -694,8 +737,10 @@ class pyr_tb_env;
 
   // Wait until every micro-op has completed and committed
   task wait_idle();
-    do @(cycle_end); while (rst_now || after_reset < 2 || rename.in_rob() > 0 ||
-                           groups.size() > 0 || prologue_left());
+    do
+      @(cycle_end);
+    while (rst_now || after_reset < 2 || rename.in_rob() > 0 || groups.size() > 0 ||
+           prologue_left());
   endtask
 
   function bit prologue_left();

@@ -140,7 +140,7 @@ class pyr_test_base;
   endfunction
 
   function void random_flushes(bit enabled, int per_mille = 20);
-    env.flush_enabled = enabled;
+    env.flush_enabled   = enabled;
     env.flush_per_mille = per_mille;
   endfunction
 

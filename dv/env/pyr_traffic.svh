@@ -65,7 +65,8 @@ class pyr_traffic;
     // Pick the sources before the destination is renamed
     for (int s = 0; s < 2; s++) begin
       int arch = $urandom_range(rename.arch_regs - 1);
-      if (s == 1 && u.src_valid[0] && $urandom_range(99) < same_source_percent) arch = u.src_arch[0];
+      if (s == 1 && u.src_valid[0] && $urandom_range(99) < same_source_percent)
+        arch = u.src_arch[0];
       if (committed_sources) begin
         rename.set_source_committed(u, s, arch);
       end else if ($urandom_range(99) < source_percent) begin

@@ -33,8 +33,18 @@ class pyr_uop;
   int fill_delay = -1;
 
   function string describe();
-    return $sformatf("uop %0d t%0d rob 0x%0h cls %0d src %s%0d/%s%0d dest %s%0d", id, thread, rob,
-                     cls, src_valid[0] ? "" : "-", src_tag[0], src_valid[1] ? "" : "-",
-                     src_tag[1], dest_valid ? "" : "-", dest_tag);
+    return $sformatf(
+        "uop %0d t%0d rob 0x%0h cls %0d src %s%0d/%s%0d dest %s%0d",
+        id,
+        thread,
+        rob,
+        cls,
+        src_valid[0] ? "" : "-",
+        src_tag[0],
+        src_valid[1] ? "" : "-",
+        src_tag[1],
+        dest_valid ? "" : "-",
+        dest_tag
+    );
   endfunction
 endclass

@@ -9,33 +9,33 @@ interface pyr_tb_if (
   logic        rst;
 
   // Dispatch
-  logic        disp_valid      [8];
-  logic        disp_ready      [8];
-  logic [ 2:0] disp_thread     [8];
-  logic [15:0] disp_rob        [8];
-  logic [31:0] disp_opcode     [8];
-  logic [ 1:0] disp_class      [8];
-  logic        disp_src_valid  [8] [2];
-  logic [ 8:0] disp_src_tag    [8] [2];
-  logic        disp_src_ready  [8] [2];
-  logic        disp_dest_valid [8];
-  logic [ 8:0] disp_dest_tag   [8];
+  logic        disp_valid      [ 8];
+  logic        disp_ready      [ 8];
+  logic [ 2:0] disp_thread     [ 8];
+  logic [15:0] disp_rob        [ 8];
+  logic [31:0] disp_opcode     [ 8];
+  logic [ 1:0] disp_class      [ 8];
+  logic        disp_src_valid  [ 8] [2];
+  logic [ 8:0] disp_src_tag    [ 8] [2];
+  logic        disp_src_ready  [ 8] [2];
+  logic        disp_dest_valid [ 8];
+  logic [ 8:0] disp_dest_tag   [ 8];
 
   // Issue ports
-  logic        issue_valid     [8];
-  logic [ 2:0] issue_thread    [8];
-  logic [15:0] issue_rob       [8];
-  logic [31:0] issue_opcode    [8];
-  logic [ 1:0] issue_class     [8];
-  logic        issue_dest_valid[8];
-  logic [ 8:0] issue_dest_tag  [8];
-  logic [63:0] issue_operand   [8] [2];
+  logic        issue_valid     [ 8];
+  logic [ 2:0] issue_thread    [ 8];
+  logic [15:0] issue_rob       [ 8];
+  logic [31:0] issue_opcode    [ 8];
+  logic [ 1:0] issue_class     [ 8];
+  logic        issue_dest_valid[ 8];
+  logic [ 8:0] issue_dest_tag  [ 8];
+  logic [63:0] issue_operand   [ 8] [2];
 
   // Results and load resolution
-  logic        result_valid    [8];
-  logic [63:0] result_data     [8];
-  logic        ldres_valid     [8];
-  logic        ldres_hit       [8];
+  logic        result_valid    [ 8];
+  logic [63:0] result_data     [ 8];
+  logic        ldres_valid     [ 8];
+  logic        ldres_hit       [ 8];
 
   // Fill
   logic        fill_valid;

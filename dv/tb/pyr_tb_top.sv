@@ -131,7 +131,7 @@ module pyr_tb_top #(
 
     for (p = 0; p < LOAD_PORTS; p = p + 1) begin : g_load
       assign s_ldres_valid[p] = tb.ldres_valid[p];
-      assign s_ldres_hit[p] = tb.ldres_hit[p];
+      assign s_ldres_hit[p]   = tb.ldres_hit[p];
     end
 
     for (p = 0; p < 17; p = p + 1) begin : g_lane
@@ -147,11 +147,11 @@ module pyr_tb_top #(
     end
   endgenerate
 
-  assign tb.perf_selected = 4'(perf_selected);
-  assign tb.perf_kill_read = 4'(perf_kill_read);
+  assign tb.perf_selected   = 4'(perf_selected);
+  assign tb.perf_kill_read  = 4'(perf_kill_read);
   assign tb.perf_kill_write = 4'(perf_kill_write);
   assign tb.perf_kill_group = 4'(perf_kill_group);
-  assign tb.perf_kill_miss = 4'(perf_kill_miss);
+  assign tb.perf_kill_miss  = 4'(perf_kill_miss);
 
   pyr_top #(
       .THREADS(THREADS),
