@@ -148,11 +148,15 @@ module pyr_fill_chk #(
     int taken;
 
     // Find the oldest fill this cycle's flush leaves
+    //
+    // A claim is owed only while the oldest fill stays, because the rule for
+    // the next one in the cycle that removes it is not fixed.
     first_live = -1;
     for (int i = HELD_MAX - 1; i >= 0; i--) begin
       if (held_reg[i].valid && !removed(held_reg[i].thread, held_reg[i].rob)) first_live = i;
     end
-    claim_owed = first_live >= 0 && !guard_fill_pause;
+    claim_owed = held_reg[0].valid && !removed(held_reg[0].thread, held_reg[0].rob) &&
+        !guard_fill_pause;
 
     // Accept a claim of the oldest fill, or of the oldest one the flush leaves
     taken = -1;

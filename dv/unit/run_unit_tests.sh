@@ -60,7 +60,8 @@ while read -r unit build test seed; do
                  dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/unit/ref_model_selftest.sv)
       else
         sources=(-Irtl -Idv/checkers -Idv/unit --top-module "pyr_${unit}_tb"
-                 -f rtl/pyr.f dv/checkers/pyr_bank_read_chk.sv "dv/unit/pyr_${unit}_tb.sv")
+                 -f rtl/pyr.f dv/checkers/pyr_bank_read_chk.sv dv/checkers/pyr_progress_chk.sv
+                 "dv/unit/pyr_${unit}_tb.sv")
       fi
       rm -rf "$dir"
       # The RTL is linted on its own, so warnings do not stop this build.
