@@ -245,7 +245,7 @@ module pyr_fill_chk #(
   `PYR_ASSERT_RESET(fill_ready_after_reset, !rst && !rst_q1 && rst_q2, s_fill_ready)
 
   // Check the fill port and the fills held
-  `PYR_ASSUME(env_fill_thread, s_fill_valid, int'(s_fill_thread) < THREADS)
+  `PYR_ASSUME(env_fill_thread, s_fill_valid && s_fill_ready, int'(s_fill_thread) < THREADS)
   `PYR_ASSERT(fill_held_limit, 1'b1, !held_overflow)
 
   // Check that the oldest fill claims in every cycle the guard allows
