@@ -7,15 +7,17 @@ cd "$root"
 
 table=dv/mutants/mutants.tsv
 waivers=dv/mutants/waivers.tsv
+equivalents=dv/mutants/equivalent.tsv
 test_list=dv/tests/cases/tests.txt
 unit_list=dv/tests/cases/unit_tests.list
 out=build/mutants
 jobs=1
 rev=HEAD
 run_limit=2400
+other_test=""
 
 usage() {
-  echo "usage: dv/mutants/run.sh [-j JOBS] [--rev COMMIT] [--out DIR] [ID ...]" >&2
+  echo "usage: dv/mutants/run.sh [-j JOBS] [--rev COMMIT] [--out DIR] [--test TEST] [ID ...]" >&2
   exit 2
 }
 
@@ -24,6 +26,7 @@ while [ $# -gt 0 ]; do
     -j) jobs=$2; shift 2 ;;
     --rev) rev=$2; shift 2 ;;
     --out) out=$2; shift 2 ;;
+    --test) other_test=$2; shift 2 ;;
     -*) usage ;;
     *) break ;;
   esac
@@ -71,13 +74,31 @@ while IFS=$'\t' read -r id _ f n _ o m t extra; do
   drawn[$id]=$draw
 done < "$table"
 
-# Read the waivers
-declare -A waived
+# Read the waivers and the mutants shown equivalent
+declare -A waived equivalent
 if [ -f "$waivers" ]; then
   while IFS=$'\t' read -r id reason; do
     case "$id" in ''|'#'*) continue ;; esac
-    waived[$id]=${reason:-no reason given}
+    if [ -z "$reason" ]; then
+      echo "FAIL: waiver of $id has no reason"
+      exit 1
+    fi
+    waived[$id]=$reason
   done < "$waivers"
+fi
+if [ ${#waived[@]} -gt 2 ]; then
+  echo "FAIL: ${#waived[@]} waivers in $waivers, at most 2 are allowed"
+  exit 1
+fi
+if [ -f "$equivalents" ]; then
+  while IFS=$'\t' read -r id proof; do
+    case "$id" in ''|'#'*) continue ;; esac
+    if [ -z "$proof" ]; then
+      echo "FAIL: $id is listed as equivalent without its proof"
+      exit 1
+    fi
+    equivalent[$id]=$proof
+  done < "$equivalents"
 fi
 
 # Pick the rows to run
@@ -93,6 +114,14 @@ if [ $# -gt 0 ]; then
 else
   selected=("${ids[@]}")
 fi
+
+# Try another test on the selected rows, to find one that kills a survivor
+if [ -n "$other_test" ]; then
+  for id in "${selected[@]}"; do
+    test[$id]=$other_test
+  done
+  echo "mutants: every row runs $other_test instead of its own test"
+fi
 echo "mutants: ${#selected[@]} rows against $commit, $jobs at a time"
 
 # Copy the committed tree into a folder
@@ -106,7 +135,7 @@ copy_tree() {
 # Run one test in a tree and leave "status reason" in its verdict file
 run_test() {
   local dir=$1 spec=$2 start=$SECONDS
-  local words name build seed cycles _
+  local words name build seed
   read -r -a words <<< "$spec"
   if [ "${words[0]}" = unit ]; then
     run_unit_test "$dir" "${words[@]:1}"
@@ -172,8 +201,8 @@ judge() {
   case "$reason" in
     time-out*) echo "norun wall-clock $reason"; return ;;
   esac
-  evidence=$(grep -m1 -E 'Assertion failed|\[ref\].*ERROR|error:|^ERROR' "$log" 2> /dev/null |
-    grep -v 'pyr_tb_env.svh.*test failed' | cut -c1-200)
+  evidence=$(grep -E 'Assertion failed|\[ref\].*ERROR|error:|^ERROR' "$log" 2> /dev/null |
+    grep -v 'pyr_tb_env.svh.*test failed' | head -1 | cut -c1-200)
   if [ -z "$evidence" ] && grep -q -E "$fail_line" "$log" 2> /dev/null; then
     evidence=$(grep -m1 -E "$fail_line" "$log" | cut -c1-200)
   fi
@@ -239,7 +268,7 @@ run_mutant() {
     return
   fi
   [ -z "$reason" ] || echo "$reason" > "$dir/moved"
-  git diff --no-index --no-prefix "$out/base/${file[$id]}" "$dir/${file[$id]}" \
+  (cd "$out" && git diff --no-index --no-prefix "base/${file[$id]}" "$id/${file[$id]}") \
     > "$dir/mutant.diff"
   run_test "$dir" "${test[$id]}"
 }
@@ -294,6 +323,7 @@ killed=0
 survived=0
 not_run=0
 waived_count=0
+equivalent_count=0
 
 # Report the mutants that have finished
 pending=()
@@ -309,7 +339,11 @@ report_done() {
     case "$outcome" in
       killed) killed=$((killed + 1)) ;;
       survived)
-        if [ -n "${waived[$id]:-}" ]; then
+        if [ -n "${equivalent[$id]:-}" ]; then
+          outcome=equivalent
+          detail=${equivalent[$id]}
+          equivalent_count=$((equivalent_count + 1))
+        elif [ -n "${waived[$id]:-}" ]; then
           outcome=waived
           detail=${waived[$id]}
           waived_count=$((waived_count + 1))
@@ -352,6 +386,7 @@ wait
 report_done
 
 summary="$killed killed, $survived survived, $not_run not run"
+[ $equivalent_count -gt 0 ] && summary="$summary, $equivalent_count equivalent"
 [ $waived_count -gt 0 ] && summary="$summary, $waived_count waived"
 echo "$summary"
 echo "results in $results"
