@@ -1,0 +1,146 @@
+#!/usr/bin/env bash
+# SymbiYosys proofs at the proof build
+
+set -u -o pipefail
+cd "$(dirname "$0")/.."
+root=$PWD
+
+out=build/formal
+rtl=rtl
+tasks="read write cmpl live progress guard"
+expect=pass
+task_timeout=900
+
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --out) out=$2; shift 2 ;;
+    --rtl) rtl=$2; shift 2 ;;
+    --tasks) tasks=$2; shift 2 ;;
+    --expect-fail) expect=fail; shift ;;
+    *) echo "usage: formal/run_formal.sh [--out DIR] [--rtl DIR] [--tasks LIST] [--expect-fail]" >&2
+       exit 2 ;;
+  esac
+done
+
+passed=0
+failed=0
+
+# Report a result and count it
+record() {
+  local label=$1 status=$2 detail=$3
+  if [ "$status" = pass ]; then
+    passed=$((passed + 1))
+    echo "PASS  $label ($detail)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL  $label ($detail)"
+  fi
+}
+
+# Print the -G options of the proof build, one per line
+build_options() {
+  printf 'print:\n\t@printf "%%s\\n" "$(origin BUILD_proof)" $(BUILD_proof)\n' |
+    make -s --no-print-directory -f builds.mk -f - print |
+    { read -r origin; [ "$origin" != undefined ] || exit 1; cat; }
+}
+
+# Write a sized value such as 6'o53 in decimal, because the slang command file
+# reader takes the quote for the start of a string
+plain_option() {
+  local option=$1 name value base digits
+  if [[ "$option" =~ ^(-G[A-Z_0-9]+=)[0-9]*\'([sS]?)([bodhBODH])([0-9a-fA-F_]+)$ ]]; then
+    name=${BASH_REMATCH[1]}
+    base=${BASH_REMATCH[3],,}
+    digits=${BASH_REMATCH[4]//_/}
+    case "$base" in
+      b) value=$((2#$digits)) ;;
+      o) value=$((8#$digits)) ;;
+      d) value=$((10#$digits)) ;;
+      h) value=$((16#$digits)) ;;
+    esac
+    echo "$name$value"
+  else
+    echo "$option"
+  fi
+}
+
+# Check the tools before anything else
+for tool in yosys sby yosys-smtbmc yices-smt2 timeout; do
+  if ! command -v "$tool" > /dev/null; then
+    record "tool $tool" fail "not found on PATH"
+  fi
+done
+if [ ! -f "$rtl/pyr.f" ] && [ ! -f rtl/pyr.f ]; then
+  record "file list" fail "rtl/pyr.f missing"
+fi
+if [ $failed -ne 0 ]; then
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+
+# Read the proof build
+mkdir -p "$out"
+if ! options=$(build_options); then
+  record "proof build" fail "BUILD_proof is not defined in builds.mk"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+
+# List the sources with absolute paths, the RTL taken from the chosen folder
+rtl_abs=$(cd "$rtl" && pwd)
+{
+  echo "+incdir+$rtl_abs"
+  grep -v '^+' rtl/pyr.f | while read -r file; do
+    [ -n "$file" ] && echo "$rtl_abs/$(basename "$file")"
+  done
+  for file in pyr_formal_read.sv pyr_formal_write.sv pyr_formal_progress.sv \
+      pyr_formal_top.sv pyr_formal_binds.sv; do
+    echo "$root/formal/$file"
+  done
+  for option in $options; do
+    plain_option "$option"
+  done
+} > "$out/files.f"
+echo "proof build: $(echo $options | tr '\n' ' ')"
+echo "sources: $rtl_abs"
+
+# Run one task and judge it from the status SymbiYosys writes
+run_task() {
+  local task=$1 dir=$out/$1 start=$SECONDS status detail failing
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp formal/pyr.sby "$dir/pyr.sby"
+  cp "$out/files.f" "$dir/files.f"
+  echo "start $task"
+  (cd "$dir" && TMPDIR=/tmp timeout "$task_timeout" sby -f pyr.sby "$task" > sby.log 2>&1)
+  local code=$?
+  local elapsed=$((SECONDS - start))
+  status=$(cat "$dir/pyr_$task/status" 2>/dev/null | awk '{print $1}')
+  failing=$(grep -o 'failed assertion [^ ]*' "$dir/sby.log" | sed 's/.*\.//' | sort -u | tr '\n' ' ')
+  if [ $code -eq 124 ]; then
+    status=TIMEOUT
+  fi
+  detail="$status in ${elapsed} s"
+  [ -n "$failing" ] && detail="$detail, failing: ${failing% }"
+  if [ "$expect" = pass ]; then
+    if [ "$status" = PASS ]; then
+      record "$task" pass "$detail"
+    else
+      record "$task" fail "$detail, see $dir/sby.log"
+    fi
+  else
+    # A fault is caught only by a counterexample, never by an error or time-out
+    if [ "$status" = FAIL ] && [ -n "$failing" ]; then
+      record "$task caught the fault" pass "$detail"
+    else
+      record "$task missed the fault" fail "$detail, see $dir/sby.log"
+    fi
+  fi
+}
+
+for task in $tasks; do
+  run_task "$task"
+done
+
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
