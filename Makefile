@@ -71,3 +71,8 @@ MUTANT_JOBS ?= 2
 .PHONY: mutants
 mutants:
 	bash dv/mutants/run.sh -j $(MUTANT_JOBS)
+
+# SymbiYosys proofs at the proof build
+.PHONY: formal
+formal:
+	bash formal/run_formal.sh
