@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # Unit testbench runner
-#
-# Usage: dv/unit/run_unit_tests.sh [pattern]
-# Runs every line of dv/tests/cases/unit_tests.list that matches the
-# optional grep pattern.
 
 set -uo pipefail
+
+if [[ ${1:-} == -h || ${1:-} == --help ]]; then
+  echo "usage: dv/unit/run_unit_tests.sh [pattern]"
+  echo "Runs the lines of dv/tests/cases/unit_tests.list that match the grep pattern."
+  exit 0
+fi
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${PYR_UNIT_OUT:-$root/build/check/unit}
@@ -64,9 +66,11 @@ while read -r unit build test seed; do
                  "dv/unit/pyr_${unit}_tb.sv")
       fi
       rm -rf "$dir"
-      # The RTL is linted on its own, so warnings do not stop this build.
+      # The RTL is linted on its own, so warnings do not stop this build. Low
+      # C++ optimization halves the build and costs these short runs little.
       if verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH \
-          --x-initial unique --x-assign unique -j "$jobs" \
+          --x-initial unique --x-assign unique -j "$jobs" -CFLAGS -O1 \
+          -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
           -Mdir "$dir" -o simv "${options[@]}" "${sources[@]}" \
           > "$out/logs/$unit-$build.build.log" 2>&1; then
         built[$unit-$build]=ok
