@@ -506,7 +506,9 @@ accepts no dispatch and no fill, and drives no issue, completion or event after
 the first reset cycle. ``s_disp_ready`` and ``s_fill_ready`` are registered and
 also gated by ``rst``, so they are low in every cycle in which ``rst`` is high,
 including the first. This gate is the only path from ``rst`` to an output. Both
-ready outputs rise in the second cycle after ``rst`` falls. After reset the queue
+ready outputs rise in the second cycle after ``rst`` falls. No issue,
+completion or nonzero event count is reported in the first cycle after
+reset. After reset the queue
 is empty and every tag is treated as ready. The register values themselves are
 not reset, so the renamer must write a tag before any micro-op reads it.
 
