@@ -157,5 +157,10 @@ its reason.
 - The `live` and `progress` tasks of `make formal` fail because they are not
   set up, so no proof of completion within a bound or of the progress bound
   exists yet.
+- On the t1b4 build, where a port carries two classes, select sometimes
+  leaves a port idle for one cycle, one or two cycles after a flush, while a
+  ready micro-op waits on it. The `pyr_sched` unit testbench reports it with
+  the seeds `random ivy` and `random_heavy gneiss`, which are not in the unit
+  test list yet. No wrong value or hang has been seen with it.
 - Flushed slots of a dispatch group still count as lower slots in the port
   binding rank of that group.
