@@ -8,13 +8,14 @@ out=build/formal/faults
 
 # Each fault renames one unit in a copy of the RTL and wraps it in a module of
 # the old name that changes one connection. Fields: name, unit, task, the
-# connection the wrapper makes in place of the plain one.
+# property expected to fail, and the connection the wrapper makes in place of
+# the plain one.
 faults=(
-  "bank_busy_lost pyr_arb_read read .bank_busy('0)"
-  "hold_lost pyr_byp write .rd_hold('0)"
-  "flush_lost pyr_byp cmpl .s_flush_valid(1'b0)"
-  "result_lost pyr_byp cmpl .s_result_valid(s_result_valid&~ISSUE_WIDTH'(1))"
-  "read_conflict_stuck pyr_repair guard .rd_conflict_read(rd_valid)"
+  "bank_busy_lost pyr_arb_read read read_slot_row .bank_busy('0)"
+  "hold_lost pyr_byp write write_bank_limit .rd_hold('0)"
+  "flush_lost pyr_byp cmpl cmpl_live .s_flush_valid(1'b0)"
+  "result_lost pyr_byp cmpl cmpl_in_time .s_result_valid(s_result_valid&~ISSUE_WIDTH'(1))"
+  "read_conflict_stuck pyr_repair guard guard_span .rd_conflict_read(rd_valid)"
 )
 
 only=${1:-}
@@ -50,17 +51,19 @@ make_copy() {
 }
 
 for fault in "${faults[@]}"; do
-  read -r name unit task connection <<< "$fault"
+  read -r name unit task property connection <<< "$fault"
   if [ -n "$only" ] && [ "$only" != "$name" ]; then continue; fi
-  echo "fault $name: $unit gets $connection, expected to fail task $task"
+  echo "fault $name: $unit gets $connection, expected to fail $property in task $task"
   make_copy "$out/$name/rtl" "$unit" "$connection"
-  if bash formal/run_formal.sh --out "$out/$name" --rtl "$out/$name/rtl" --tasks "$task" \
-      --expect-fail | sed "s/^/  /"; then
+  bash formal/run_formal.sh --out "$out/$name" --rtl "$out/$name/rtl" --tasks "$task" \
+    --expect-fail 2>&1 | tee "$out/$name/run.log" | sed "s/^/  /"
+  code=$?
+  if [ $code -eq 0 ] && grep -q "failing:.*\b$property\b" "$out/$name/run.log"; then
     passed=$((passed + 1))
-    echo "PASS  fault $name caught"
+    echo "PASS  fault $name caught by $property"
   else
     failed=$((failed + 1))
-    echo "FAIL  fault $name not caught"
+    echo "FAIL  fault $name not caught by $property"
   fi
 done
 

@@ -7,7 +7,7 @@ root=$PWD
 
 out=build/formal
 rtl=rtl
-tasks="read write cmpl live progress guard"
+tasks="read write cmpl guard reach"
 expect=pass
 task_timeout=900
 
