@@ -103,11 +103,13 @@ equivalent in `dv/mutants/equivalent.tsv`, one is waived with its reason in
 test and is a known issue.
 
 `make formal` runs the SymbiYosys tasks of `formal/pyr.sby` at the proof build
-(2 banks, 8-entry queue). In the last run, bank read ports passed in prove
-mode (depth 10), write ports passed bounded to depth 15, completion once to
-depth 11 and the progress guard to depth 19. A bounded task proves nothing
-beyond its depth. The `live` and `progress` tasks that the script also lists
-are not set up yet and fail.
+(2 banks, 8-entry queue, `ROB_BITS` 3), and all five passed in the last run
+(about 11 minutes). Bank read ports are proved by k-induction (depth 10). Write
+ports (depth 15), completion once and completion by X+L+2 (depth 11) and the
+guard span (depth 19) are bounded checks, and a bounded task proves nothing
+beyond its depth. A cover task reaches eight events by cycle 26. Five one-line
+faults applied to copies are each caught by their property
+(`formal/run_faults.sh`). Details are in `formal/README.rst`.
 
 Full-size synthesis (`syn/synth.sh`) has not produced a netlist yet, so no
 cell count or slack is reported. See the known issues.
@@ -154,9 +156,10 @@ its reason.
   loose. It is checked by the bound progress checker in simulation only.
 - Mutant m08 of `dv/mutants/mutants.tsv` survives both tests tried, so no
   test yet shows its fault and it is neither proved equivalent nor waived.
-- The `live` and `progress` tasks of `make formal` fail because they are not
-  set up, so no proof of completion within a bound or of the progress bound
-  exists yet.
+- Formal proofs are bounded except for the bank read ports. The progress
+  bound (174 cycles at the proof build) lies beyond every proof depth, so it is
+  checked only in simulation, and fill completions (first at cycle 22) are
+  beyond the completion proof's depth.
 - On the t1b4 build, where a port carries two classes, select sometimes
   leaves a port idle for one cycle, one or two cycles after a flush, while a
   ready micro-op waits on it. The `pyr_sched` unit testbench reports it with
