@@ -33,6 +33,7 @@ help:
 	@echo "make elab     Yosys elaboration, no latch, loop, undriven or multiply driven net"
 	@echo "make test     unit and top-level tests (dv/run_tests.sh)"
 	@echo "make mutants  one-line RTL faults, each against its own test"
+	@echo "make formal   SymbiYosys proofs at the proof build"
 	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS)"
 	@echo "make elab-B   elaborate one build"
 
