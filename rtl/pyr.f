@@ -6,6 +6,7 @@ rtl/pyr_iq.v
 rtl/pyr_sched_age.v
 rtl/pyr_sched_bcast.v
 rtl/pyr_sched_guard.v
+rtl/pyr_sched_bind.v
 rtl/pyr_sched.v
 rtl/pyr_arb_read.v
 rtl/pyr_arb_write.v

@@ -44,6 +44,43 @@ function integer pyr_load_index;
   end
 endfunction
 
+// Port mask bit for a class
+function pyr_carries;
+  input integer port;
+  input [CLASS_BITS-1:0] class_code;
+  begin
+    case (class_code)
+      CLASS_ALU: pyr_carries = PORT_CLASSES[port*MASK_BITS+MASK_ALU];
+      CLASS_MUL: pyr_carries = PORT_CLASSES[port*MASK_BITS+MASK_MUL];
+      CLASS_LOAD: pyr_carries = PORT_CLASSES[port*MASK_BITS+MASK_LOAD];
+      default: pyr_carries = 1'b0;
+    endcase
+  end
+endfunction
+
+// A port carrying several classes must keep its result cycles apart
+function pyr_mixed_port;
+  input integer port;
+  begin
+    pyr_mixed_port =
+        (PORT_CLASSES[port*MASK_BITS+MASK_ALU] & PORT_CLASSES[port*MASK_BITS+MASK_MUL])
+        | (PORT_CLASSES[port*MASK_BITS+MASK_ALU] & PORT_CLASSES[port*MASK_BITS+MASK_LOAD])
+        | (PORT_CLASSES[port*MASK_BITS+MASK_MUL] & PORT_CLASSES[port*MASK_BITS+MASK_LOAD]);
+  end
+endfunction
+
+// Count the ports that carry more than one class
+function integer pyr_mixed_ports;
+  input integer ports;
+  integer m;
+  begin
+    pyr_mixed_ports = 0;
+    for (m = 0; m < ports; m = m + 1) begin
+      pyr_mixed_ports = pyr_mixed_ports + pyr_mixed_port(m);
+    end
+  end
+endfunction
+
 // Latency of a class
 function integer pyr_latency;
   input [CLASS_BITS-1:0] class_code;

@@ -27,6 +27,7 @@ module pyr_sched #(
     // Dispatch
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
     input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_disp_thread,
+    input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
     input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
     input wire [ISSUE_WIDTH-1:0] s_disp_src0_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] s_disp_src0_tag,
@@ -141,20 +142,6 @@ module pyr_sched #(
     end
   endfunction
 
-  // Port mask bit for a class
-  function carries;
-    input integer port;
-    input [CLASS_BITS-1:0] class_code;
-    begin
-      case (class_code)
-        CLASS_ALU: carries = PORT_CLASSES[port*MASK_BITS+MASK_ALU];
-        CLASS_MUL: carries = PORT_CLASSES[port*MASK_BITS+MASK_MUL];
-        CLASS_LOAD: carries = PORT_CLASSES[port*MASK_BITS+MASK_LOAD];
-        default: carries = 1'b0;
-      endcase
-    end
-  endfunction
-
   // Result cycle of a port already taken
   function busy_at;
     input integer port;
@@ -178,177 +165,53 @@ module pyr_sched #(
     end
   endfunction
 
-  // A port carrying several classes must keep its result cycles apart
-  function mixed_port;
-    input integer port;
-    begin
-      mixed_port = (PORT_CLASSES[port*MASK_BITS+MASK_ALU] & PORT_CLASSES[port*MASK_BITS+MASK_MUL])
-          | (PORT_CLASSES[port*MASK_BITS+MASK_ALU] & PORT_CLASSES[port*MASK_BITS+MASK_LOAD])
-          | (PORT_CLASSES[port*MASK_BITS+MASK_MUL] & PORT_CLASSES[port*MASK_BITS+MASK_LOAD]);
-    end
-  endfunction
-
   integer e;
   integer k;
   integer p;
   integer l;
   integer o;
 
-  // Ports that carry more than one class
-  function integer count_mixed;
-    input integer ports;
-    integer m;
-    begin
-      count_mixed = 0;
-      for (m = 0; m < ports; m = m + 1) begin
-        count_mixed = count_mixed + mixed_port(m);
-      end
-    end
-  endfunction
-
-  localparam MIXED_PORTS = count_mixed(ISSUE_WIDTH);
-
-  // Mark two-beat reads
-  reg [ISSUE_WIDTH-1:0] two_beat;
-
-  always @(*) begin
-    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-      two_beat[k] = (TWO_BEAT == 1) && s_disp_src0_valid[k] && s_disp_src1_valid[k]
-          && (s_disp_src0_tag[k*TAG_BITS+:TAG_BITS] != s_disp_src1_tag[k*TAG_BITS+:TAG_BITS])
-          && (s_disp_src0_tag[k*TAG_BITS+:BANK_BITS] == s_disp_src1_tag[k*TAG_BITS+:BANK_BITS]);
-    end
-  end
-
   // Bind each slot to the least loaded port of its class
-  reg [ISSUE_WIDTH*PORT_BITS-1:0] bound_port;
+  wire [ISSUE_WIDTH*PORT_BITS-1:0] bound_port;
 
-  generate
-    if (MIXED_PORTS == 0) begin : g_bind_rank
-      localparam SUM_BITS = $clog2(ISSUE_WIDTH * ISSUE_WIDTH + 1);
-      localparam LEVEL_BITS = OCCUPANCY_BITS + 2;
-      localparam SPAN = 2 * ISSUE_WIDTH;
-      localparam [LEVEL_BITS-1:0] LEVEL_WIDTH = ISSUE_WIDTH[LEVEL_BITS-1:0];
-      localparam [LEVEL_BITS-1:0] LEVEL_SPAN = SPAN[LEVEL_BITS-1:0];
-      localparam [SUM_BITS-1:0] GAP_WIDTH = ISSUE_WIDTH[SUM_BITS-1:0];
-      localparam [SUM_BITS-1:0] GAP_SPAN = SPAN[SUM_BITS-1:0];
-
-      // Compare each pair of ports of a class once. The gap is the count of
-      // port p less that of port q, plus one when q is the lower port, held
-      // as an offset of W and clamped to 0..2W.
-      reg [ISSUE_WIDTH*ISSUE_WIDTH*SUM_BITS-1:0] gap;
-      reg [LEVEL_BITS-1:0] level;
-      reg [LEVEL_BITS-1:0] other;
-      integer q;
-
-      always @(*) begin
-        gap = {ISSUE_WIDTH * ISSUE_WIDTH * SUM_BITS{1'b0}};
-        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-          for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin
-            level = {2'b00, port_count[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]} + LEVEL_WIDTH;
-            if (q < p) begin
-              level = level + 1'b1;
-            end
-            other = {2'b00, port_count[q*OCCUPANCY_BITS+:OCCUPANCY_BITS]};
-            if (level >= other + LEVEL_SPAN) begin
-              gap[(p*ISSUE_WIDTH+q)*SUM_BITS+:SUM_BITS] = GAP_SPAN;
-            end else if (level > other) begin
-              gap[(p*ISSUE_WIDTH+q)*SUM_BITS+:SUM_BITS] = level[SUM_BITS-1:0] - other[SUM_BITS-1:0];
-            end
-          end
-        end
-      end
-
-      // Find the port of every pick of a class. Successive picks of one class
-      // walk the levels (count + j, port) in order, so pick r lands on port p
-      // at level count_p + j when exactly r levels of the other ports of the
-      // class lie below it.
-      reg [ISSUE_WIDTH*ISSUE_WIDTH-1:0] pick_port;
-      reg [SUM_BITS-1:0] below;
-      reg [SUM_BITS-1:0] reach;
-      integer j;
-      integer r;
-
-      always @(*) begin
-        pick_port = {ISSUE_WIDTH * ISSUE_WIDTH{1'b0}};
-        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-          for (j = 0; j < ISSUE_WIDTH; j = j + 1) begin
-            below = j[SUM_BITS-1:0];
-            for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin
-              if (q != p && PORT_CLASSES[q*MASK_BITS+:MASK_BITS]
-                  == PORT_CLASSES[p*MASK_BITS+:MASK_BITS]) begin
-                reach = gap[(p*ISSUE_WIDTH+q)*SUM_BITS+:SUM_BITS] + j[SUM_BITS-1:0];
-                if (reach >= GAP_SPAN) begin
-                  below = below + GAP_WIDTH;
-                end else if (reach > GAP_WIDTH) begin
-                  below = below + reach - GAP_WIDTH;
-                end
-              end
-            end
-            for (r = 0; r < ISSUE_WIDTH; r = r + 1) begin
-              if (below == r[SUM_BITS-1:0]) begin
-                pick_port[p*ISSUE_WIDTH+r] = 1'b1;
-              end
-            end
-          end
-        end
-      end
-
-      // Rank each slot among the valid lower slots of its class
-      reg [  PORT_BITS-1:0] rank;
-      reg [ISSUE_WIDTH-1:0] pick_row;
-
-      always @(*) begin
-        for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-          rank = {PORT_BITS{1'b0}};
-          for (j = 0; j < k; j = j + 1) begin
-            if (s_disp_valid[j] && s_disp_class[j*CLASS_BITS+:CLASS_BITS]
-                == s_disp_class[k*CLASS_BITS+:CLASS_BITS]) begin
-              rank = rank + 1'b1;
-            end
-          end
-          bound_port[k*PORT_BITS+:PORT_BITS] = {PORT_BITS{1'b0}};
-          for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-            pick_row = pick_port[p*ISSUE_WIDTH+:ISSUE_WIDTH];
-            if (carries(p, s_disp_class[k*CLASS_BITS+:CLASS_BITS]) && pick_row[rank]) begin
-              bound_port[k*PORT_BITS+:PORT_BITS] = p[PORT_BITS-1:0];
-            end
-          end
-        end
-      end
-    end else begin : g_bind_chain
-      // A port shared by classes links the picks of all slots, so they are
-      // made one after another. The shipped builds of this kind are at most
-      // four wide.
-      reg [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] load_level;
-      reg found;
-      reg [PORT_BITS-1:0] best;
-
-      always @(*) begin
-        load_level = port_count;
-        for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-          found = 1'b0;
-          best  = {PORT_BITS{1'b0}};
-          for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-            if (carries(
-                    p, s_disp_class[k*CLASS_BITS+:CLASS_BITS]
-                ) && (!found || load_level[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] <
-                      load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS])) begin
-              found = 1'b1;
-              best  = p[PORT_BITS-1:0];
-            end
-          end
-          bound_port[k*PORT_BITS+:PORT_BITS] = best;
-          if (s_disp_valid[k]) begin
-            load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-                load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS] + 1'b1;
-          end
-        end
-      end
-    end
-  endgenerate
+  pyr_sched_bind #(
+      .THREADS(THREADS),
+      .PREGS(PREGS),
+      .BANKS(BANKS),
+      .READ_PORTS(READ_PORTS),
+      .WRITE_PORTS(WRITE_PORTS),
+      .ISSUE_WIDTH(ISSUE_WIDTH),
+      .DATA_BITS(DATA_BITS),
+      .IQ_ENTRIES(IQ_ENTRIES),
+      .IQ_THREAD_CAP(IQ_THREAD_CAP),
+      .LAT_ALU(LAT_ALU),
+      .LAT_MUL(LAT_MUL),
+      .LAT_LOAD(LAT_LOAD),
+      .BYPASS_SKIP(BYPASS_SKIP),
+      .READ_SHARE(READ_SHARE),
+      .PORT_CLASSES(PORT_CLASSES),
+      .ROB_BITS(ROB_BITS),
+      .OP_BITS(OP_BITS),
+      .GUARD_KILLS(GUARD_KILLS),
+      .GUARD_WAIT(GUARD_WAIT)
+  ) u_bind (
+      .s_disp_valid(s_disp_valid),
+      .s_disp_thread(s_disp_thread),
+      .s_disp_rob(s_disp_rob),
+      .s_disp_class(s_disp_class),
+      .s_disp_src0_valid(s_disp_src0_valid),
+      .s_disp_src0_tag(s_disp_src0_tag),
+      .s_disp_src1_valid(s_disp_src1_valid),
+      .s_disp_src1_tag(s_disp_src1_tag),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_thread(s_flush_thread),
+      .s_flush_rob(s_flush_rob),
+      .port_count(port_count),
+      .disp_port(bound_port),
+      .disp_two_beat(disp_two_beat)
+  );
 
   assign disp_port = bound_port;
-  assign disp_two_beat = two_beat;
 
   // Decode the entries written this cycle
   reg [ISSUE_WIDTH*IQ_ENTRIES-1:0] disp_onehot;
@@ -607,7 +470,7 @@ module pyr_sched #(
           & (~guard_hold | (guard_serve & (guard_entry == e[ENTRY_BITS-1:0])));
       for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
         port_onehot[e*ISSUE_WIDTH+p] = (entry_port[e*PORT_BITS+:PORT_BITS] == p[PORT_BITS-1:0]);
-        if (port_onehot[e*ISSUE_WIDTH+p] && (second_beat_reg[p] || (mixed_port(
+        if (port_onehot[e*ISSUE_WIDTH+p] && (second_beat_reg[p] || (pyr_mixed_port(
                 p
             ) && busy_at(
                 p, entry_due[e*DUE_BITS+:DUE_BITS]

@@ -385,6 +385,7 @@ module pyr_top #(
       .rst(rst),
       .s_disp_valid(s_disp_valid),
       .s_disp_thread(s_disp_thread),
+      .s_disp_rob(s_disp_rob),
       .s_disp_class(s_disp_class),
       .s_disp_src0_valid(s_disp_src0_valid),
       .s_disp_src0_tag(s_disp_src0_tag),
