@@ -39,4 +39,7 @@ bind pyr_arb pyr_bank_read_chk #(`PYR_CHECK_PARAMS) u_bank_read_chk (.*);
 // Bank write ports
 bind pyr_top pyr_bank_write_chk #(`PYR_CHECK_PARAMS) u_bank_write_chk (.*);
 
+// Test plan cover points
+bind pyr_top pyr_cover #(`PYR_CHECK_PARAMS) u_cover (.*);
+
 `undef PYR_CHECK_PARAMS
