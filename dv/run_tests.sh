@@ -6,22 +6,33 @@ cd "$(dirname "$0")/.."
 
 out=build/tests
 filter=""
-jobs=2
-cores=$(nproc)
-build_jobs=$(( cores / jobs > 2 ? cores / jobs : 2 ))
+jobs=${PYR_JOBS:-$(nproc)}
+coverage=0
+unit=1
 test_timeout=600
+
+usage() {
+  echo "usage: dv/run_tests.sh [--out DIR] [--filter REGEX] [--jobs N] [--coverage] [--no-unit]" >&2
+  exit 2
+}
 
 while [ $# -gt 0 ]; do
   case "$1" in
     --out) out=$2; shift 2 ;;
     --filter) filter=$2; shift 2 ;;
-    *) echo "usage: dv/run_tests.sh [--out DIR] [--filter REGEX]" >&2; exit 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
+    --coverage) coverage=1; shift ;;
+    --no-unit) unit=0; shift ;;
+    -h|--help) usage ;;
+    *) usage ;;
   esac
 done
+[[ "$jobs" =~ ^[1-9][0-9]*$ ]] || usage
 
 test_list=dv/tests/cases/tests.txt
 known_list=dv/tests/known_failures.txt
 mkdir -p "$out/logs"
+out=$(cd "$out" && pwd)
 
 passed=0
 failed=0
@@ -35,25 +46,6 @@ record() {
     known) known=$((known + 1)); echo "KNOWN $label ($reason)" ;;
     *) failed=$((failed + 1)); echo "FAIL  $label ($reason)" ;;
   esac
-}
-
-# Same hash as pyr_seed_hash in the testbench (FNV-1a), cut to the 31 bits
-# that +verilator+seed accepts
-seed_hash() {
-  local name=$1 hash=2166136261 i code
-  for ((i = 0; i < ${#name}; i++)); do
-    printf -v code '%d' "'${name:i:1}"
-    hash=$(( ((hash ^ code) * 16777619) & 0xFFFFFFFF ))
-  done
-  echo $(( hash & 0x7FFFFFFF ))
-}
-
-# Print the -G options of a build, one per line, or fail if it is not defined
-build_options() {
-  local build=$1
-  printf 'print:\n\t@printf "%%s\\n" "$(origin BUILD_$(NAME))" $(BUILD_$(NAME))\n' |
-    make -s --no-print-directory -f builds.mk -f - print NAME="$build" |
-    { read -r origin; [ "$origin" != undefined ] || exit 1; cat; }
 }
 
 # Read the test list
@@ -81,140 +73,232 @@ if [ -f "$known_list" ]; then
   done < "$known_list"
 fi
 
-# Testbench sources, with the bound checkers once their bind file exists
+# Testbench sources, with the bound checkers and cover points once their bind
+# file exists
 sources=(-f rtl/pyr.f dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/tb/pyr_tb_top.sv)
 if [ -f dv/checkers/pyr_binds.sv ]; then
-  for file in dv/checkers/*.vlt; do
+  for file in dv/checkers/*.vlt dv/coverage/*.vlt; do
     [ -f "$file" ] && sources+=("$file")
   done
-  for file in dv/checkers/*.sv; do
-    [ "$file" = dv/checkers/pyr_binds.sv ] || sources+=("$file")
+  for file in dv/checkers/*.sv dv/coverage/*.sv; do
+    [ -f "$file" ] && [ "$file" != dv/checkers/pyr_binds.sv ] && sources+=("$file")
   done
   sources+=(dv/checkers/pyr_binds.sv)
 else
   echo "note: dv/checkers/pyr_binds.sv not present, building without bound checkers"
 fi
 
-# Build one parameter set
+# Models are verilated once per build and compiled at -Og, split into many
+# files so that the compile spreads over every job. On the default build -Og
+# compiles in 90% of the processor time of -O1 and runs as fast, while -O0
+# compiles in 60% of it but runs ten times slower.
+verilator_options=(--cc --exe --main --timing --assert --timescale 1ns/1ps
+  --x-initial unique --x-assign unique --top-module pyr_tb_top +1364-2005ext+v
+  --output-split 20000 -Irtl -Idv/env -Idv/tests -Idv/checkers)
+compile_options=(OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og)
+if [ "$coverage" -eq 1 ]; then
+  verilator_options+=(--coverage-line --coverage-user)
+  rm -rf "$out/coverage"
+  mkdir -p "$out/coverage"
+fi
+
+# Print the -G options of a build, one per line, or fail if it is not defined
+build_options() {
+  local build=$1
+  printf 'print:\n\t@printf "%%s\\n" "$(origin BUILD_$(NAME))" $(BUILD_$(NAME))\n' |
+    make -s --no-print-directory -f builds.mk -f - print NAME="$build" |
+    { read -r origin; [ "$origin" != undefined ] || exit 1; cat; }
+}
+
+# Build one parameter set: verilate, then compile with the jobs of the
+# calling make
 build_one() {
-  local build=$1 dir=$out/$1 start=$SECONDS options
+  local build=$1 dir=$out/$1 start=$SECONDS options verilated
+  local sources verilator_options compile_options gopts
+  read -r -a sources <<< "$sources_text"
+  read -r -a verilator_options <<< "$verilator_text"
+  read -r -a compile_options <<< "$compile_text"
   mkdir -p "$dir"
   rm -f "$dir/Vpyr_tb"
   if ! options=$(build_options "$build"); then
     echo "build $build is not defined in builds.mk" > "$dir/build.log"
+    echo "build $build: FAILED, not defined in builds.mk"
     return 1
   fi
   mapfile -t gopts <<< "$options"
   [ -n "${gopts[0]:-}" ] || gopts=()
   echo "build $build: start ${gopts[*]}"
-  # Compile at -O1, which builds much faster than -O2 and runs as fast here
-  if verilator --binary --timing --assert -j "$build_jobs" --timescale 1ns/1ps \
-      -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
-      --x-initial unique --x-assign unique --top-module pyr_tb_top +1364-2005ext+v \
-      -Irtl -Idv/env -Idv/tests -Idv/checkers "${gopts[@]}" "${sources[@]}" \
+  if ! verilator "${verilator_options[@]}" "${gopts[@]}" "${sources[@]}" \
       --Mdir "$dir/obj" -o ../Vpyr_tb > "$dir/build.log" 2>&1; then
-    echo "build $build: done in $((SECONDS - start)) s"
+    echo "build $build: FAILED in verilator, see $dir/build.log"
+    return 1
+  fi
+  verilated=$((SECONDS - start))
+  if make -s --no-print-directory -C "$dir/obj" -f Vpyr_tb_top.mk "${compile_options[@]}" \
+      >> "$dir/build.log" 2>&1 && [ -x "$dir/Vpyr_tb" ]; then
+    echo "build $build: done in $((SECONDS - start)) s ($verilated s verilator)"
   else
-    echo "build $build: FAILED, see $dir/build.log"
+    echo "build $build: FAILED in the C++ compile, see $dir/build.log"
     return 1
   fi
 }
 
-# Build every parameter set in the list, two at a time
+# Run one test, leave its verdict in a file and report it
+run_one() {
+  local name=$1 build=$2 seed=$3 cycles=$4 start=$SECONDS
+  local label="$name $build $seed" base=$out/logs/${name}_${build}_${seed}
+  local code reason status coverage_file=() known_text
+  if [ "$coverage" -eq 1 ]; then
+    coverage_file=(+verilator+coverage+file+"$out/coverage/${name}_${build}_${seed}.dat")
+    rm -f "$out/coverage/${name}_${build}_${seed}.dat"
+  fi
+  timeout "$test_timeout" "$out/$build/Vpyr_tb" +test="$name" +build="$build" +seed="$seed" \
+    +cycles="$cycles" +verilator+rand+reset+2 +verilator+seed+"$(seed_hash "$seed")" \
+    "${coverage_file[@]}" > "$base.log" 2>&1
+  code=$?
+  if [ $code -eq 124 ]; then
+    echo "fail time-out after $test_timeout s" > "$base.verdict"
+  elif [ $code -ne 0 ]; then
+    reason=$(grep -m1 -E 'error:|ERROR|^FAIL|%Error' "$base.log" || tail -n 1 "$base.log")
+    echo "fail exit code $code, ${reason:0:160}" > "$base.verdict"
+  elif ! grep -qx "PASS $label" "$base.log"; then
+    echo "fail no PASS line" > "$base.verdict"
+  else
+    echo "pass" > "$base.verdict"
+  fi
+  read -r status reason < "$base.verdict"
+  known_text=$(awk -v key="$label" '$1 " " $2 " " $3 == key { $1 = $2 = $3 = ""; sub(/^ +/, ""); print; exit }' \
+    "$known_list" 2> /dev/null)
+  if [ "$status" = pass ]; then
+    echo "PASS  $label ($((SECONDS - start)) s)"
+  elif [ -n "$known_text" ]; then
+    echo "KNOWN $label ($known_text)"
+  else
+    echo "FAIL  $label ($reason)"
+  fi
+}
+
+# Same hash as pyr_seed_hash in the testbench (FNV-1a), cut to the 31 bits
+# that +verilator+seed accepts
+seed_hash() {
+  local name=$1 hash=2166136261 i code
+  for ((i = 0; i < ${#name}; i++)); do
+    printf -v code '%d' "'${name:i:1}"
+    hash=$(( ((hash ^ code) * 16777619) & 0xFFFFFFFF ))
+  done
+  echo $(( hash & 0x7FFFFFFF ))
+}
+
+# Collect the builds, largest first (issue width times registers), so that
+# the longest compiles start first and small ones fill the gaps
 builds=()
 for line in "${tests[@]}"; do
   read -r _ build _ _ <<< "$line"
   [[ " ${builds[*]} " == *" $build "* ]] || builds+=("$build")
 done
-running=0
+sized=()
 for build in "${builds[@]}"; do
-  build_one "$build" &
-  running=$((running + 1))
-  if [ $running -ge $jobs ]; then
-    wait -n
-    running=$((running - 1))
-  fi
-done
-wait
-
-# Run one test and leave its verdict in a file
-run_one() {
-  local name=$1 build=$2 seed=$3 cycles=$4
-  local label="$name $build $seed" log=$out/logs/${name}_${build}_${seed}.log
-  local verdict=$out/logs/${name}_${build}_${seed}.verdict code reason
-  if [ ! -x "$out/$build/Vpyr_tb" ]; then
-    echo "fail build $build missing" > "$verdict"
-    return
-  fi
-  echo "start $label ($cycles cycles)"
-  timeout "$test_timeout" "$out/$build/Vpyr_tb" +test="$name" +build="$build" +seed="$seed" \
-    +cycles="$cycles" +verilator+rand+reset+2 +verilator+seed+"$(seed_hash "$seed")" \
-    > "$log" 2>&1
-  code=$?
-  if [ $code -eq 124 ]; then
-    echo "fail time-out after $test_timeout s" > "$verdict"
-  elif [ $code -ne 0 ]; then
-    reason=$(grep -m1 -E 'error:|ERROR|^FAIL|%Error' "$log" || tail -n 1 "$log")
-    echo "fail exit code $code, ${reason:0:160}" > "$verdict"
-  elif ! grep -qx "PASS $label" "$log"; then
-    echo "fail no PASS line" > "$verdict"
-  else
-    echo "pass" > "$verdict"
-  fi
-}
-
-# Run the tests, two at a time, and report each as it ends
-running=0
-pending=()
-report_done() {
-  local keep=() line verdict status reason name build seed
-  for line in "${pending[@]}"; do
-    read -r name build seed _ <<< "$line"
-    verdict=$out/logs/${name}_${build}_${seed}.verdict
-    if [ ! -f "$verdict" ]; then
-      keep+=("$line")
-      continue
-    fi
-    read -r status reason < "$verdict"
-    if [ "$status" != pass ] && [ -n "${known_reason["$name $build $seed"]:-}" ]; then
-      status=known
-      reason=${known_reason["$name $build $seed"]}
-    elif [ "$status" = pass ] && [ -n "${known_reason["$name $build $seed"]:-}" ]; then
-      echo "note: $name $build $seed passes but is listed in $known_list"
-    fi
-    record "$name $build $seed" "$status" "$reason"
+  width=8
+  registers=512
+  for option in $(build_options "$build" 2> /dev/null); do
+    case "$option" in
+      -GISSUE_WIDTH=*) width=${option#*=} ;;
+      -GPREGS=*) registers=${option#*=} ;;
+    esac
   done
-  pending=("${keep[@]}")
-}
+  sized+=("$((width * registers)) ${#sized[@]} $build")
+done
+mapfile -t builds < <(printf '%s\n' "${sized[@]}" | sort -k1,1nr -k2,2n | awk '{print $3}')
+[ -n "${builds[0]:-}" ] || builds=()
+
+# Write a makefile in which every test waits for its own build only, so that
+# tests of one build run while others still compile
+plan=$out/plan.mk
+{
+  echo "SHELL := /bin/bash"
+  echo ".PHONY: all unit"
+  printf 'all:'
+  for build in "${builds[@]}"; do
+    printf ' %s' "$out/$build/Vpyr_tb"
+  done
+  for line in "${tests[@]}"; do
+    read -r name build seed _ <<< "$line"
+    printf ' %s' "$out/logs/${name}_${build}_${seed}.verdict"
+  done
+  [ "$unit" -eq 1 ] && [ -f dv/unit/run_unit_tests.sh ] && printf ' unit'
+  printf '\n'
+  for build in "${builds[@]}"; do
+    printf '%s:\n\t+@build_one %s\n' "$out/$build/Vpyr_tb" "$build"
+  done
+  for line in "${tests[@]}"; do
+    read -r name build seed cycles <<< "$line"
+    printf '%s: %s\n\t@run_one %s %s %s %s\n' "$out/logs/${name}_${build}_${seed}.verdict" \
+      "$out/$build/Vpyr_tb" "$name" "$build" "$seed" "$cycles"
+  done
+  printf 'unit:\n\t+@PYR_UNIT_OUT=%s bash dv/unit/run_unit_tests.sh 2>&1 | tee %s; echo $${PIPESTATUS[0]} > %s\n' \
+    "$out/unit" "$out/logs/unit.log" "$out/logs/unit.code"
+} > "$plan"
+
+# Run the plan with the jobs of a calling make, or with --jobs of our own
 for line in "${tests[@]}"; do
-  read -r name build seed cycles <<< "$line"
+  read -r name build seed _ <<< "$line"
   rm -f "$out/logs/${name}_${build}_${seed}.verdict"
-  run_one "$name" "$build" "$seed" "$cycles" &
-  pending+=("$line")
-  running=$((running + 1))
-  if [ $running -ge $jobs ]; then
-    wait -n
-    running=$((running - 1))
-    report_done
+done
+rm -f "$out/logs/unit.log" "$out/logs/unit.code"
+for build in "${builds[@]}"; do
+  rm -f "$out/$build/Vpyr_tb"
+done
+export out coverage test_timeout known_list
+export -f build_one build_options run_one seed_hash
+export sources_text="${sources[*]}" verilator_text="${verilator_options[*]}" \
+  compile_text="${compile_options[*]}"
+make_jobs=(-j "$jobs")
+if [[ " ${MAKEFLAGS:-} " == *jobserver* ]]; then
+  make_jobs=()
+  echo "tests: ${#tests[@]} tests on ${#builds[@]} builds, with the jobs of the calling make"
+else
+  echo "tests: ${#tests[@]} tests on ${#builds[@]} builds, $jobs jobs"
+fi
+start=$SECONDS
+make -k -s --no-print-directory "${make_jobs[@]}" -f "$plan" all
+echo "tests: plan finished in $((SECONDS - start)) s"
+
+# Count the verdicts; a test without one did not run
+for line in "${tests[@]}"; do
+  read -r name build seed _ <<< "$line"
+  label="$name $build $seed"
+  verdict=$out/logs/${name}_${build}_${seed}.verdict
+  if [ ! -f "$verdict" ]; then
+    record "$label" fail "not run, build $build failed, see $out/$build/build.log"
+    continue
+  fi
+  read -r status reason < "$verdict"
+  if [ "$status" != pass ] && [ -n "${known_reason["$label"]:-}" ]; then
+    known=$((known + 1))
+  elif [ "$status" = pass ]; then
+    passed=$((passed + 1))
+    if [ -n "${known_reason["$label"]:-}" ]; then
+      echo "note: $label passes but is listed in $known_list"
+    fi
+  else
+    failed=$((failed + 1))
   fi
 done
-wait
-report_done
 
-# Unit testbenches
-if [ -f dv/unit/run_unit_tests.sh ]; then
-  echo "unit tests: start"
+# Add the unit tests
+if [ "$unit" -eq 0 ]; then
+  echo "note: unit tests left out (--no-unit)"
+elif [ -f dv/unit/run_unit_tests.sh ]; then
   unit_log=$out/logs/unit.log
-  PYR_UNIT_OUT="$(cd "$out" && pwd)/unit" bash dv/unit/run_unit_tests.sh 2>&1 | tee "$unit_log"
-  unit_code=${PIPESTATUS[0]}
-  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$unit_log" | tail -1)
+  summary=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$unit_log" 2> /dev/null | tail -1)
   if [ -z "$summary" ]; then
-    record "unit tests" fail "no summary line, exit code $unit_code"
+    record "unit tests" fail "no summary line in $unit_log"
   else
     read -r unit_passed _ unit_failed _ <<< "${summary//,/}"
     passed=$((passed + unit_passed))
     failed=$((failed + unit_failed))
-    if [ "$unit_code" -ne 0 ] && [ "$unit_failed" -eq 0 ]; then
+    unit_code=$(cat "$out/logs/unit.code" 2> /dev/null || echo missing)
+    if [ "$unit_code" != 0 ] && [ "$unit_failed" -eq 0 ]; then
       record "unit tests" fail "exit code $unit_code with no failure counted"
     fi
   fi

@@ -5,19 +5,21 @@ set -uo pipefail
 
 if [[ ${1:-} == -h || ${1:-} == --help ]]; then
   echo "usage: dv/unit/run_unit_tests.sh [pattern]"
-  echo "Runs the lines of dv/tests/cases/unit_tests.list that match the grep pattern."
+  echo "Runs the lines of dv/tests/cases/unit_tests.list that match the grep pattern,"
+  echo "PYR_JOBS at a time (default nproc), or with the jobs of a calling make."
   exit 0
 fi
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${PYR_UNIT_OUT:-$root/build/check/unit}
 list=$root/dv/tests/cases/unit_tests.list
-jobs=${PYR_JOBS:-2}
+jobs=${PYR_JOBS:-$(nproc)}
 timeout_s=${PYR_UNIT_TIMEOUT:-900}
 pattern=${1:-.}
 
 cd "$root"
 mkdir -p "$out/logs"
+out=$(cd "$out" && pwd)
 
 # Read the -G options of a build from builds.mk, without the shell escapes
 build_options() {
@@ -37,58 +39,53 @@ for tool in verilator make timeout; do
   fi
 done
 
-passed=0
-failed=0
-declare -A built
-
-while read -r unit build test seed; do
-  case "$unit" in ''|'#'*) continue ;; esac
-  line="$unit $build $test $seed"
-  grep -q -- "$pattern" <<< "$line" || continue
-
-  dir=$out/$unit-$build
-  log=$out/logs/$unit-$build-$test-$seed.log
-
-  # Build each unit and build pair once
-  if [[ -z "${built[$unit-$build]:-}" ]]; then
-    if ! grep -q "^BUILD_$build :=" builds.mk; then
-      echo "build $unit $build: not in builds.mk"
-      built[$unit-$build]=failed
-    else
-      echo "build $unit $build"
-      read -r -a options <<< "$(build_options "$build")"
-      if [[ $unit == ref_model ]]; then
-        sources=(--timescale 1ns/1ps -Idv/env -Idv/tb -Idv/tests --top-module ref_model_selftest
-                 dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/unit/ref_model_selftest.sv)
-      else
-        sources=(-Irtl -Idv/checkers -Idv/unit --top-module "pyr_${unit}_tb"
-                 -f rtl/pyr.f dv/checkers/pyr_bank_read_chk.sv dv/checkers/pyr_progress_chk.sv
-                 "dv/unit/pyr_${unit}_tb.sv")
-      fi
-      rm -rf "$dir"
-      # The RTL is linted on its own, so warnings do not stop this build. Low
-      # C++ optimization halves the build and costs these short runs little.
-      if verilator --binary --timing --assert -Wno-fatal -Wno-WIDTH \
-          --x-initial unique --x-assign unique -j "$jobs" -CFLAGS -O1 \
-          -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-          -Mdir "$dir" -o simv "${options[@]}" "${sources[@]}" \
-          > "$out/logs/$unit-$build.build.log" 2>&1; then
-        built[$unit-$build]=ok
-      else
-        echo "build $unit $build: failed, see $out/logs/$unit-$build.build.log"
-        built[$unit-$build]=failed
-      fi
-    fi
+# Build one unit and build pair, then compile with the jobs of the calling
+# make. The RTL is linted on its own, so warnings do not stop this build. Low
+# C++ optimization halves the build and costs these short runs little.
+build_unit() {
+  local unit=$1 build=$2 dir=$out/$1-$2 log=$out/logs/$1-$2.build.log options sources
+  read -r -a options <<< "$(build_options "$build")"
+  if [[ $unit == ref_model ]]; then
+    sources=(--timescale 1ns/1ps -Idv/env -Idv/tb -Idv/tests --top-module ref_model_selftest
+             dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/unit/ref_model_selftest.sv)
+  else
+    sources=(-Irtl -Idv/checkers -Idv/unit --top-module "pyr_${unit}_tb"
+             -f rtl/pyr.f dv/checkers/pyr_bank_read_chk.sv dv/checkers/pyr_progress_chk.sv
+             "dv/unit/pyr_${unit}_tb.sv")
   fi
+  echo "build $unit $build"
+  rm -rf "$dir"
+  if verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-WIDTH \
+      --x-initial unique --x-assign unique -Mdir "$dir" -o simv "${options[@]}" "${sources[@]}" \
+      > "$log" 2>&1 \
+      && make -s --no-print-directory -C "$dir" -f "V$(top_of "$unit").mk" \
+        OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og >> "$log" 2>&1 \
+      && [ -x "$dir/simv" ]; then
+    return 0
+  fi
+  echo "build $unit $build: failed, see $log"
+  return 1
+}
 
-  if [[ "${built[$unit-$build]}" != ok ]]; then
+# Name the top module of a unit testbench
+top_of() {
+  if [[ $1 == ref_model ]]; then
+    echo ref_model_selftest
+  else
+    echo "pyr_$1_tb"
+  fi
+}
+
+# Run one test from random initial state and report it
+run_unit() {
+  local unit=$1 build=$2 test=$3 seed=$4 line="$1 $2 $3 $4"
+  local dir=$out/$1-$2 log=$out/logs/$1-$2-$3-$4.log verdict=$out/logs/$1-$2-$3-$4.verdict
+  local start=$SECONDS status seconds pass_line reason
+  if [[ ! -x "$dir/simv" ]]; then
     echo "FAIL $line (no build)"
-    failed=$((failed + 1))
-    continue
+    echo fail > "$verdict"
+    return
   fi
-
-  # Run one test from random initial state
-  start=$SECONDS
   timeout "$timeout_s" "$dir/simv" "+test=$test" "+seed=$seed" +verilator+rand+reset+2 \
     > "$log" 2>&1
   status=$?
@@ -98,14 +95,81 @@ while read -r unit build test seed; do
   if [[ $status -eq 0 ]] && grep -q "$pass_line" "$log" \
       && ! grep -q "%Error" "$log"; then
     echo "PASS $line (${seconds} s)"
-    passed=$((passed + 1))
+    echo pass > "$verdict"
   else
     reason=$(grep -m1 -E "^ERROR|%Error|^FAIL" "$log" || true)
     [[ $status -eq 124 ]] && reason="timed out after $timeout_s s"
     echo "FAIL $line (${seconds} s): ${reason:-no PASS line}"
+    echo fail > "$verdict"
+  fi
+}
+
+# Pick the lines and their builds
+lines=()
+pairs=()
+while read -r unit build test seed; do
+  case "$unit" in ''|'#'*) continue ;; esac
+  line="$unit $build $test $seed"
+  grep -q -- "$pattern" <<< "$line" || continue
+  lines+=("$line")
+  [[ " ${pairs[*]} " == *" $unit-$build "* ]] || pairs+=("$unit-$build")
+done < "$list"
+
+# Write a makefile in which each test waits for its own build only
+plan=$out/plan.mk
+{
+  echo "SHELL := /bin/bash"
+  printf 'all:'
+  for line in "${lines[@]}"; do
+    read -r unit build test seed <<< "$line"
+    printf ' %s' "$out/logs/$unit-$build-$test-$seed.verdict"
+  done
+  printf '\n'
+  for pair in "${pairs[@]}"; do
+    unit=${pair%%-*}
+    build=${pair#*-}
+    if grep -q "^BUILD_$build :=" builds.mk; then
+      printf '%s:\n\t+@build_unit %s %s\n' "$out/$pair/simv" "$unit" "$build"
+    else
+      printf '%s:\n\t@echo "build %s %s: not in builds.mk"; false\n' "$out/$pair/simv" \
+        "$unit" "$build"
+    fi
+  done
+  for line in "${lines[@]}"; do
+    read -r unit build test seed <<< "$line"
+    printf '%s: %s\n\t@run_unit %s %s %s %s\n' "$out/logs/$unit-$build-$test-$seed.verdict" \
+      "$out/$unit-$build/simv" "$unit" "$build" "$test" "$seed"
+  done
+} > "$plan"
+
+# Run the plan; a test whose build failed reports itself after the others
+for line in "${lines[@]}"; do
+  read -r unit build test seed <<< "$line"
+  rm -f "$out/logs/$unit-$build-$test-$seed.verdict"
+done
+for pair in "${pairs[@]}"; do
+  rm -f "$out/$pair/simv"
+done
+export out timeout_s
+export -f build_unit build_options top_of run_unit
+make_jobs=(-j "$jobs")
+[[ " ${MAKEFLAGS:-} " == *jobserver* ]] && make_jobs=()
+make -k -s --no-print-directory "${make_jobs[@]}" -f "$plan" all
+
+passed=0
+failed=0
+for line in "${lines[@]}"; do
+  read -r unit build test seed <<< "$line"
+  verdict=$out/logs/$unit-$build-$test-$seed.verdict
+  if [[ ! -f "$verdict" ]]; then
+    echo "FAIL $line (no build)"
+    failed=$((failed + 1))
+  elif [[ $(cat "$verdict") == pass ]]; then
+    passed=$((passed + 1))
+  else
     failed=$((failed + 1))
   fi
-done < "$list"
+done
 
 echo "$passed passed, $failed failed"
 [[ $failed -eq 0 && $passed -gt 0 ]]
