@@ -26,12 +26,14 @@ UNROLL_LIMIT := 100000
 # shell escape in front of a sized value is removed for it.
 yosys_options = $(subst \',',$(BUILD_$(1)))
 
-.PHONY: help lint elab test $(addprefix lint-,$(CHECK_BUILDS)) $(addprefix elab-,$(CHECK_BUILDS))
+.PHONY: help lint elab test coverage coverage-report $(addprefix lint-,$(CHECK_BUILDS)) \
+  $(addprefix elab-,$(CHECK_BUILDS))
 
 help:
 	@echo "make lint     Verilator -Wall and slang on every build"
 	@echo "make elab     Yosys elaboration, no latch, loop, undriven or multiply driven net"
-	@echo "make test     unit and top-level tests (dv/run_tests.sh)"
+	@echo "make test     unit and top-level tests (dv/run_tests.sh), COVERAGE=1 to collect coverage"
+	@echo "make coverage make test COVERAGE=1, then the coverage report"
 	@echo "make mutants  one-line RTL faults, each against its own test"
 	@echo "make formal   SymbiYosys proofs at the proof build"
 	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS)"
@@ -63,8 +65,21 @@ $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 	  opt_clean; \
 	  check -assert"
 
+# Tests run with the jobs of this make when it has -j, and on every core
+# otherwise. COVERAGE=1 builds the models with line, branch and user coverage.
+TEST_OUT := build/tests
+COVERAGE ?= 0
+
 test:
-	bash dv/run_tests.sh
+	+bash dv/run_tests.sh --out $(TEST_OUT) $(if $(filter 1,$(COVERAGE)),--coverage)
+
+# Coverage of the top-level test runs, merged over every build
+coverage:
+	+@status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report && exit $$status
+
+coverage-report:
+	python3 dv/coverage/report.py --out $(TEST_OUT)/coverage-report $(TEST_OUT)/coverage/*.dat
 
 # Deliberate one-line RTL faults, each run against its own test
 MUTANT_JOBS ?= 2
