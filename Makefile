@@ -44,9 +44,10 @@ lint: $(addprefix lint-,$(CHECK_BUILDS))
 
 $(addprefix lint-,$(CHECK_BUILDS)): lint-%:
 	@echo "lint $*: verilator"
-	@$(VERILATOR_LINT) $(BUILD_$*)
-	@echo "lint $*: slang"
-	@$(SLANG_LINT) $(BUILD_$*)
+	@start=$$SECONDS; $(VERILATOR_LINT) $(BUILD_$*); \
+	echo "lint $*: slang"; \
+	$(SLANG_LINT) $(BUILD_$*); \
+	echo "lint $*: clean in $$((SECONDS - start)) s"
 
 elab: $(addprefix elab-,$(CHECK_BUILDS))
 	@echo "elab: all builds clean"
@@ -54,7 +55,7 @@ elab: $(addprefix elab-,$(CHECK_BUILDS))
 $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 	@mkdir -p $(ELAB_DIR)
 	@echo "elab $*: yosys"
-	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/$*.log -p " \
+	@start=$$SECONDS; TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/$*.log -p " \
 	  read_slang --std 1364-2005 --unroll-limit=$(UNROLL_LIMIT) -Irtl -f rtl/pyr.f --top pyr_top \
 	    $(call yosys_options,$*); \
 	  hierarchy -check -top pyr_top; \
@@ -63,7 +64,8 @@ $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  flatten; \
 	  opt_clean; \
-	  check -assert"
+	  check -assert"; \
+	echo "elab $*: clean in $$((SECONDS - start)) s"
 
 # Tests run with the jobs of this make when it has -j, and on every core
 # otherwise. COVERAGE=1 builds the models with line, branch and user coverage.
