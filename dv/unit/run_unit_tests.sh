@@ -44,6 +44,7 @@ done
 # C++ optimization halves the build and costs these short runs little.
 build_unit() {
   local unit=$1 build=$2 dir=$out/$1-$2 log=$out/logs/$1-$2.build.log options sources
+  local start=$SECONDS
   read -r -a options <<< "$(build_options "$build")"
   if [[ $unit == ref_model ]]; then
     sources=(--timescale 1ns/1ps -Idv/env -Idv/tb -Idv/tests --top-module ref_model_selftest
@@ -61,6 +62,7 @@ build_unit() {
       && make -s --no-print-directory -C "$dir" -f "V$(top_of "$unit").mk" \
         OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og >> "$log" 2>&1 \
       && [ -x "$dir/simv" ]; then
+    echo "build $unit $build: done in $((SECONDS - start)) s"
     return 0
   fi
   echo "build $unit $build: failed, see $log"
