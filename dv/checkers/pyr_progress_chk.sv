@@ -29,6 +29,7 @@ module pyr_progress_chk #(
     // Progress guard
     input wire [THREADS-1:0] guard_watch_valid,
     input wire [THREADS*$clog2(IQ_ENTRIES)-1:0] guard_watch_entry,
+    input wire perf_guard,
 
     // Read stage
     input wire [ISSUE_WIDTH-1:0] rd_pass,
@@ -47,6 +48,8 @@ module pyr_progress_chk #(
   // Cycles each thread's watched micro-op has waited
   logic [THREADS-1:0] watch_q;
   logic [THREADS*ENTRY_BITS-1:0] entry_q;
+  logic [THREADS*WAIT_BITS-1:0] waits;
+  logic [THREADS-1:0] passes;
 
   for (genvar t = 0; t < THREADS; t++) begin : g_thread
     logic [ENTRY_BITS-1:0] entry;
@@ -56,6 +59,8 @@ module pyr_progress_chk #(
 
     assign entry = guard_watch_entry[t*ENTRY_BITS+:ENTRY_BITS];
     assign same  = watch_q[t] && entry_q[t*ENTRY_BITS+:ENTRY_BITS] == entry;
+    assign waits[t*WAIT_BITS+:WAIT_BITS] = wait_reg;
+    assign passes[t] = guard_watch_valid[t] && same && passed;
 
     always_comb begin
       passed = 1'b0;
@@ -90,5 +95,63 @@ module pyr_progress_chk #(
     end
     entry_q <= guard_watch_entry;
   end
+
+`ifndef FORMAL
+  // Record the longest waits and guards of the run
+  //
+  // A wait is counted from the cycle the micro-op becomes the oldest settled
+  // one to the cycle it is on its issue port, which is the watch count at
+  // its read-stage pass plus two. perf_guard reports the cycle before.
+  int cycle_count;
+  int longest_wait;
+  int longest_thread;
+  int longest_issue;
+  int longest_open;
+  int passes_seen;
+  int guard_length;
+  int longest_guard;
+  int guards_seen;
+
+  always_ff @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (rst) begin
+      guard_length <= 0;
+    end else begin
+      for (int t = 0; t < THREADS; t++) begin
+        int waited;
+        waited = int'(waits[t*WAIT_BITS+:WAIT_BITS]) + 2;
+        if (passes[t]) begin
+          passes_seen <= passes_seen + 1;
+          if (waited > longest_wait) begin
+            longest_wait   <= waited;
+            longest_thread <= t;
+            longest_issue  <= cycle_count + 1;
+          end
+        end else if (guard_watch_valid[t] && waited > longest_open) begin
+          longest_open <= waited;
+        end
+      end
+      if (perf_guard) begin
+        guard_length <= guard_length + 1;
+      end else if (guard_length > 0) begin
+        guards_seen  <= guards_seen + 1;
+        guard_length <= 0;
+      end
+      if (perf_guard && guard_length + 1 > longest_guard) longest_guard <= guard_length + 1;
+    end
+  end
+
+  final begin
+    $display("[progress] bound %0d cycles, %0d watched micro-ops reached their issue port",
+             PROGRESS_BOUND, passes_seen);
+    if (passes_seen > 0) begin
+      $display("[progress] longest wait %0d cycles, thread %0d, on its issue port in cycle %0d",
+               longest_wait, longest_thread, longest_issue);
+    end
+    $display("[progress] longest wait still open or ended by a flush or an older micro-op: %0d",
+             longest_open);
+    $display("[progress] %0d guards, longest %0d cycles", guards_seen, longest_guard);
+  end
+`endif
 
 endmodule

@@ -304,6 +304,7 @@ module pyr_sched_tb #(
       .rst(bus.rst),
       .guard_watch_valid(bus.guard_watch_valid),
       .guard_watch_entry(bus.guard_watch_entry),
+      .perf_guard(bus.perf_guard),
       .rd_pass(bus.rd_pass),
       .rd_entry(bus.rd_entry)
   );
