@@ -23,6 +23,7 @@
 `include "pyr_test_two_beat_fill.svh"
 `include "pyr_test_two_beat_bypass.svh"
 `include "pyr_test_reset_first_cycle.svh"
+`include "pyr_test_fill_no_dest.svh"
 
 // Return the directed test of a name, or null for a name not listed here
 function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
@@ -113,6 +114,10 @@ function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
     end
     "reset_first_cycle": begin
       pyr_test_reset_first_cycle test = new(env);
+      return test;
+    end
+    "fill_no_dest": begin
+      pyr_test_fill_no_dest test = new(env);
       return test;
     end
     default: return null;

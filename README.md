@@ -140,10 +140,10 @@ its reason.
 - `make coverage` does not exist yet, and `make mutants` and `make formal` are
   not part of CI, because one mutant needs its own Verilator build of several
   minutes and the CI run is already past its aim.
-- A load without a destination that misses would have its fill broadcast and
-  written under whatever tag the fill carries. The interface says that tag is
-  ignored, which the design does not yet do. The tests never create such a
-  load.
+- A load without a destination that misses has its fill broadcast and written
+  under whatever tag the fill carries. The interface says that tag is ignored,
+  which the design does not yet do. The `fill_no_dest` test gives such fills
+  the tags of live registers and fails on it.
 - `perf_kill_miss` saturates when a miss kills more than 2^C - 1 micro-ops in
   one cycle (C is `$clog2(ISSUE_WIDTH + 1)`).
 - A hit or miss that the load unit fails to present for a live load is dropped
