@@ -39,6 +39,9 @@ module pyr_top_chk #(
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     input wire [ISSUE_WIDTH*2-1:0] m_issue_class,
 
+    // Load resolution
+    input wire [$countones(PORT_CLASSES & {ISSUE_WIDTH{3'b100}})-1:0] s_ldres_valid,
+
     // Flush
     input wire s_flush_valid,
     input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
@@ -214,6 +217,58 @@ module pyr_top_chk #(
     for (genvar q = p + 1; q < ISSUE_WIDTH; q++) begin : g_pair
       `PYR_ASSERT(issue_distinct, m_issue_valid[p] && m_issue_valid[q],
                   issue_thread[p] != issue_thread[q] || issue_rob[p] != issue_rob[q])
+    end
+  end
+
+  // Check that every live load gets its hit or miss
+  //
+  // The test of a missing resolution turns this check off, because it leaves
+  // one off on purpose to see the block recover.
+  localparam LDRES_DELAY = LAT_LOAD - 2;
+
+`ifdef FORMAL
+  wire ldres_required = 1'b1;
+`else
+  logic ldres_required;
+
+  initial begin
+    string test;
+    ldres_required = 1'b1;
+    if ($value$plusargs("test=%s", test) && test == "missing_resolution") ldres_required = 1'b0;
+  end
+`endif
+
+  for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_load
+    localparam [MASK_BITS-1:0] PORT_MASK = PORT_CLASSES[p*MASK_BITS+:MASK_BITS];
+    if (PORT_MASK[MASK_LOAD]) begin : g_used
+      localparam INDEX = pyr_load_index(PORT_CLASSES, p);
+      logic [LDRES_DELAY-1:0] load_q;
+      logic [THREAD_BITS-1:0] thread_q[LDRES_DELAY];
+      logic [ROB_BITS-1:0] rob_q[LDRES_DELAY];
+      logic owed;
+
+      // Follow each load from its issue port to its resolution cycle
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          load_q <= '0;
+        end else begin
+          load_q[0] <= m_issue_valid[p] && issue_class[p] == CLASS_LOAD;
+          for (int d = 1; d < LDRES_DELAY; d++) load_q[d] <= load_q[d-1];
+        end
+        thread_q[0] <= issue_thread[p];
+        rob_q[0] <= issue_rob[p];
+        for (int d = 1; d < LDRES_DELAY; d++) begin
+          thread_q[d] <= thread_q[d-1];
+          rob_q[d] <= rob_q[d-1];
+        end
+      end
+
+      assign owed = load_q[LDRES_DELAY-1]
+          && live_reg[micro_op(thread_q[LDRES_DELAY-1], rob_q[LDRES_DELAY-1])]
+          && !removed(thread_q[LDRES_DELAY-1], rob_q[LDRES_DELAY-1]);
+
+      `PYR_ASSUME(env_ldres_present, ldres_required && owed, s_ldres_valid[INDEX])
+      `PYR_ASSUME(env_ldres_issued, s_ldres_valid[INDEX], load_q[LDRES_DELAY-1])
     end
   end
 

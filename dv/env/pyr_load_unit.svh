@@ -9,6 +9,7 @@ class pyr_load_op;
   bit hit;
   int delay;
   int ready_cycle;
+  bit silent;
   bit [63:0] data;
 endclass
 
@@ -17,6 +18,7 @@ class pyr_load_rule;
   int rob = -1;
   int count = 1;
   bit hit;
+  bit silent;
   int fill_delay = -1;
 endclass
 
@@ -32,6 +34,9 @@ class pyr_load_unit;
   pyr_load_op fills[$];
   pyr_load_op offered;
 
+  // Loads whose hit or miss was left off the port, for the test to handle
+  pyr_load_op silenced[$];
+
   int loads;
   int misses;
 
@@ -43,6 +48,7 @@ class pyr_load_unit;
   function void reset();
     resolutions.delete();
     fills.delete();
+    silenced.delete();
     offered = null;
   endfunction
 
@@ -53,6 +59,18 @@ class pyr_load_unit;
     rule.rob = rob;
     rule.hit = hit;
     rule.fill_delay = fill_delay;
+    rule.count = count;
+    rules.push_back(rule);
+  endfunction
+
+  // Leave the hit or miss of coming loads off the port, and present their
+  // result as for a hit. This breaks the load unit's rule on purpose.
+  function void force_silent(int thread, int rob, int count);
+    pyr_load_rule rule = new();
+    rule.thread = thread;
+    rule.rob = rob;
+    rule.hit = 1;
+    rule.silent = 1;
     rule.count = count;
     rules.push_back(rule);
   endfunction
@@ -76,6 +94,7 @@ class pyr_load_unit;
       if ((rules[i].thread < 0 || rules[i].thread == thread) &&
           (rules[i].rob < 0 || rules[i].rob == rob)) begin
         op.hit = rules[i].hit;
+        op.silent = rules[i].silent;
         if (rules[i].fill_delay >= 0) op.delay = rules[i].fill_delay;
         if (rules[i].count > 0 && --rules[i].count == 0) rules.delete(i);
         break;
@@ -102,6 +121,10 @@ class pyr_load_unit;
     if (!resolutions.exists(k)) return null;
     op = resolutions[k];
     resolutions.delete(k);
+    if (op.silent) begin
+      silenced.push_back(op);
+      return null;
+    end
     if (!op.hit && op.uop != null && !op.uop.removed) fills.push_back(op);
     return op;
   endfunction

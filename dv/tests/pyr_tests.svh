@@ -24,6 +24,7 @@
 `include "pyr_test_two_beat_bypass.svh"
 `include "pyr_test_reset_first_cycle.svh"
 `include "pyr_test_fill_no_dest.svh"
+`include "pyr_test_missing_resolution.svh"
 
 // Return the directed test of a name, or null for a name not listed here
 function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
@@ -118,6 +119,10 @@ function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
     end
     "fill_no_dest": begin
       pyr_test_fill_no_dest test = new(env);
+      return test;
+    end
+    "missing_resolution": begin
+      pyr_test_missing_resolution test = new(env);
       return test;
     end
     default: return null;

@@ -147,7 +147,10 @@ its reason.
 - `perf_kill_miss` saturates when a miss kills more than 2^C - 1 micro-ops in
   one cycle (C is `$clog2(ISSUE_WIDTH + 1)`).
 - A hit or miss that the load unit fails to present for a live load is dropped
-  without an error.
+  without an error. The consumers of such a load keep its speculation bit, and
+  a later load that misses in the same slot clears their source for good, so
+  they hang. The `missing_resolution` test shows the hang and fails. The port
+  checker reports a missing resolution as a protocol error in every other test.
 - The reference model checks writes through later readers and completions
   only, so a write to a wrong tag that is never read goes unseen. Two
   micro-ops without sources that share class, opcode, thread and ROB id write
