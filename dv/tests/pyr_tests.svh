@@ -25,6 +25,7 @@
 `include "pyr_test_reset_first_cycle.svh"
 `include "pyr_test_fill_no_dest.svh"
 `include "pyr_test_missing_resolution.svh"
+`include "pyr_test_miss_kill_count.svh"
 
 // Return the directed test of a name, or null for a name not listed here
 function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
@@ -123,6 +124,10 @@ function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
     end
     "missing_resolution": begin
       pyr_test_missing_resolution test = new(env);
+      return test;
+    end
+    "miss_kill_count": begin
+      pyr_test_miss_kill_count test = new(env);
       return test;
     end
     default: return null;

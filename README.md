@@ -145,7 +145,8 @@ its reason.
   which the design does not yet do. The `fill_no_dest` test gives such fills
   the tags of live registers and fails on it.
 - `perf_kill_miss` saturates when a miss kills more than 2^C - 1 micro-ops in
-  one cycle (C is `$clog2(ISSUE_WIDTH + 1)`).
+  one cycle (C is `$clog2(ISSUE_WIDTH + 1)`). The `miss_kill_count` test kills
+  2W micro-ops in one cycle on the default and t2b8 builds and fails on it.
 - A hit or miss that the load unit fails to present for a live load is dropped
   without an error. The consumers of such a load keep its speculation bit, and
   a later load that misses in the same slot clears their source for good, so
