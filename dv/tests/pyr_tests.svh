@@ -26,6 +26,7 @@
 `include "pyr_test_fill_no_dest.svh"
 `include "pyr_test_missing_resolution.svh"
 `include "pyr_test_miss_kill_count.svh"
+`include "pyr_test_guard_unsettled_source.svh"
 
 // Return the directed test of a name, or null for a name not listed here
 function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
@@ -128,6 +129,10 @@ function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
     end
     "miss_kill_count": begin
       pyr_test_miss_kill_count test = new(env);
+      return test;
+    end
+    "guard_unsettled_source": begin
+      pyr_test_guard_unsettled_source test = new(env);
       return test;
     end
     default: return null;
