@@ -6,12 +6,14 @@ set -uo pipefail
 if [[ ${1:-} == -h || ${1:-} == --help ]]; then
   echo "usage: dv/unit/run_unit_tests.sh [pattern]"
   echo "Runs the lines of dv/tests/cases/unit_tests.list that match the grep pattern."
+  echo "A failing line listed in dv/tests/known_failures.txt as 'unit LINE REASON' counts as known."
   exit 0
 fi
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${PYR_UNIT_OUT:-$root/build/check/unit}
 list=$root/dv/tests/cases/unit_tests.list
+known_list=$root/dv/tests/known_failures.txt
 jobs=${PYR_JOBS:-2}
 timeout_s=${PYR_UNIT_TIMEOUT:-900}
 pattern=${1:-.}
@@ -39,7 +41,17 @@ done
 
 passed=0
 failed=0
+known=0
 declare -A built
+
+# Read the known failures, the lines of the known list that start with unit
+declare -A known_reason=()
+if [[ -f $known_list ]]; then
+  while read -r tag unit build test seed reason; do
+    [[ $tag == unit ]] || continue
+    known_reason["$unit $build $test $seed"]=${reason:-no reason given}
+  done < "$known_list"
+fi
 
 while read -r unit build test seed; do
   case "$unit" in ''|'#'*) continue ;; esac
@@ -86,6 +98,7 @@ while read -r unit build test seed; do
     failed=$((failed + 1))
     continue
   fi
+  reason_known=${known_reason["$line"]:-}
 
   # Run one test from random initial state
   start=$SECONDS
@@ -98,7 +111,11 @@ while read -r unit build test seed; do
   if [[ $status -eq 0 ]] && grep -q "$pass_line" "$log" \
       && ! grep -q "%Error" "$log"; then
     echo "PASS $line (${seconds} s)"
+    [[ -n $reason_known ]] && echo "note: $line passes but is listed in $known_list"
     passed=$((passed + 1))
+  elif [[ -n $reason_known ]]; then
+    echo "KNOWN $line (${seconds} s): $reason_known"
+    known=$((known + 1))
   else
     reason=$(grep -m1 -E "^ERROR|%Error|^FAIL" "$log" || true)
     [[ $status -eq 124 ]] && reason="timed out after $timeout_s s"
@@ -107,5 +124,9 @@ while read -r unit build test seed; do
   fi
 done < "$list"
 
-echo "$passed passed, $failed failed"
+if [[ $known -gt 0 ]]; then
+  echo "$passed passed, $failed failed, $known known"
+else
+  echo "$passed passed, $failed failed"
+fi
 [[ $failed -eq 0 && $passed -gt 0 ]]
