@@ -36,6 +36,10 @@ class arb_env;
   bit offer_valid;
   arb_fill offer;
 
+  // Inputs of the last cycle, whose flush also drops the group selected then
+  arb_inputs last_in;
+  int late_flushes;
+
   function void error(string text);
     errors++;
     if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, text);
@@ -274,9 +278,12 @@ class arb_env;
       in.flush_rob = (rob_next[in.flush_thread] - 1 - rng.below(6)) & ((1 << ROB_BITS) - 1);
     end
     for (int p = 0; p < W; p++) begin
-      if (in.group[p] != null && removes(in, in.group[p].thread, in.group[p].rob)) begin
+      arb_uop u = in.group[p];
+      bit late = u != null && last_in != null && removes(last_in, u.thread, u.rob);
+      if (u != null && (removes(in, u.thread, u.rob) || late)) begin
         in.ar_flush[p] = 1'b1;
         in.ar_kill[p]  = 1'b0;
+        if (late && !removes(in, u.thread, u.rob)) late_flushes++;
       end
       if (now.rd_valid[p] && removes(in, now.rd_thread[p], now.rd_rob[p])) begin
         in.rd_flush[p] = 1'b1;
@@ -455,6 +462,7 @@ class arb_env;
 
     // Keep a two-beat port free in the next select
     for (int p = 0; p < W; p++) blocked[p] = in.group[p] != null && in.group[p].two_beat;
+    last_in = in;
 
     @(negedge vif.clk);
     cycle++;
@@ -465,6 +473,7 @@ class arb_env;
   task apply_reset(int cycles);
     arb_inputs in = new;
     vif.rst = 1'b1;
+    last_in = null;
     for (int i = 0; i < cycles; i++) begin
       drive(in);
       #1;
@@ -1000,6 +1009,9 @@ class arb_env;
     end
     if (idle_reads > 0) begin
       error($sformatf("%0d file reads for sources whose valid bit is low", idle_reads));
+    end
+    if (late_flushes > 0) begin
+      $display("note: %0d micro-ops dropped in arbitration for the last cycle's flush", late_flushes);
     end
     if (errors == 0) begin
       $display("PASS pyr_arb %s %s (%0d cycles)", test_name, seed_name, cycle);

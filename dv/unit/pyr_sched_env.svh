@@ -39,7 +39,7 @@ class sched_env;
   bit trace;
   int next_id;
   int late_bindings;
-  int late_selects;
+  int flush_drops;
   int removed_slot_bindings;
 
   // Arbitration and read stages as the testbench holds them
@@ -255,17 +255,15 @@ class sched_env;
     for (int p = 0; p < W; p++) begin
       sched_uop strict[$];
       sched_uop loose[$];
-      sched_uop flushed[$];
       sched_uop any[$];
-      bit dropped;
       bit blocked_oldest;
+      bit may_idle;
       observed[p] = null;
-      model.candidates(p, at, 1, 0, strict);
-      model.candidates(p, at, 0, 0, loose);
-      model.candidates(p, at, 1, 1, flushed);
-      model.candidates(p, at, 1, 0, any, 1);
-      dropped = flushed.size() > 0 && flushed[0].state == UOP_REMOVED;
+      model.candidates(p, at, 1, strict);
+      model.candidates(p, at, 0, loose);
+      model.candidates(p, at, 1, any, 1);
       blocked_oldest = any.size() > 0 && model.collides(any[0], at, 1);
+      may_idle = guard || (model.mixed(p) && blocked_oldest) || model.maybe_blocked[p] == at;
       if (trace && (strict.size() > 0 || loose.size() > 0 || vif.ar_valid[p])) begin
         $display("  %0d select port %0d: oldest ready %0d/%0d, design %0d", at, p,
                  (strict.size() > 0) ? strict[0].id : -1, (loose.size() > 0) ? loose[0].id : -1,
@@ -274,12 +272,13 @@ class sched_env;
       if (vif.ar_valid[p]) begin
         int thread = int'(vif.ar_thread[p*THREAD_BITS+:THREAD_BITS]);
         int rob = int'(vif.ar_rob[p*ROB_BITS+:ROB_BITS]);
-        sched_uop u = model.find(thread, rob);
+        sched_uop u = model.find_selectable(thread, rob, at);
         bit oldest = (strict.size() > 0 && strict[0] == u) || (loose.size() > 0 && loose[0] == u);
         observed[p] = u;
         if (u == null) begin
           error($sformatf("port %0d selected t%0d rob 0x%0h, which is not queued", p, thread, rob));
-        end else if (u.state != UOP_WAITING || u.selectable_from > at) begin
+        end else if (u.selectable_from > at || !(u.state == UOP_WAITING || u.state == UOP_REMOVED))
+            begin
           error($sformatf("port %0d selected %s while it was not waiting", p, u.describe()));
         end else if (u.port != p) begin
           error($sformatf("port %0d selected %s, bound to port %0d", p, u.describe(), u.port));
@@ -296,30 +295,37 @@ class sched_env;
                 ));
         end else if (!guard && !oldest && !(model.mixed(p) && blocked_oldest)) begin
           error($sformatf(
-                "port %0d selected %s, but %s is older and ready",
+                "port %0d selected %s, but %s is older and ready%s",
                 p,
                 u.describe(),
-                (strict.size() > 0) ? strict[0].describe() : loose[0].describe()
+                (strict.size() > 0) ? strict[0].describe() : loose[0].describe(),
+                when(
+                    strict.size() > 0 && strict[0].state == UOP_REMOVED,
+                    " (removed by the flush of this cycle, which select does not see)"
+                )
                 ));
         end
         if (u != null) check_payload(p, u);
-      end else if (!guard && !dropped && strict.size() > 0 && !(model.mixed(
-              p
-          ) && blocked_oldest)) begin
-        error(
-            $sformatf(
-            "port %0d selected nothing while %s was ready%s", p, strict[0].describe(), results_of(p)
-            ));
-      end
-      if (!vif.ar_valid[p] && dropped) begin
-        model.phantom_result(flushed[0], at);
-        if (flushed[0].removed_cycle < at && strict.size() > 0) begin
-          if (late_selects == 0) begin
-            $display("cycle %0d: port %0d idle while %s was ready, after the last cycle's flush",
-                     at, p, strict[0].describe());
-          end
-          late_selects++;
+        if (u != null && u.state == UOP_REMOVED) begin
+          model.dropped(u, at);
+          flush_drops++;
         end
+      end else if (!may_idle && strict.size() > 0) begin
+        error($sformatf(
+              "port %0d selected nothing while %s was ready%s%s%s",
+              p,
+              strict[0].describe(),
+              results_of(
+                  p
+              ),
+              when(
+                  model.last_flush == at - 1, ", a cycle after a flush"
+              ),
+              when(
+                  strict[0].state == UOP_REMOVED,
+                  " (removed by the flush of this cycle, which select does not see)"
+              )
+              ));
       end
     end
 
@@ -1172,9 +1178,8 @@ class sched_env;
       $display("note: %0d bindings counted a lower slot removed by the same cycle's flush",
                removed_slot_bindings);
     end
-    if (late_selects > 0) begin
-      error($sformatf(
-            "%0d selects lost to micro-ops removed by the last cycle's flush", late_selects));
+    if (flush_drops > 0) begin
+      $display("note: %0d selections of the flush cycle removed by that flush", flush_drops);
     end
     if (late_bindings > 0) begin
       error($sformatf(

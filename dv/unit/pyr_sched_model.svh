@@ -22,6 +22,7 @@ class sched_uop;
 
   int port;
   int removed_cycle;
+  bit removed_waiting;
   int entry;
   bit two_beat;
   int age;
@@ -103,6 +104,8 @@ class sched_model;
   int record_cycle[PREGS];
   bit [63:0] record_spec[PREGS];
   int blocked_until[ISSUE_WIDTH];
+  int maybe_blocked[ISSUE_WIDTH];
+  int last_flush = -1;
   int result_cycles[ISSUE_WIDTH][$];
   int maybe_cycles[ISSUE_WIDTH][$];
   int queued_start[ISSUE_WIDTH];
@@ -123,6 +126,7 @@ class sched_model;
     end
     for (int p = 0; p < ISSUE_WIDTH; p++) begin
       blocked_until[p] = -1;
+      maybe_blocked[p] = -1;
       result_cycles[p].delete();
       maybe_cycles[p].delete();
       queued_start[p] = 0;
@@ -169,6 +173,20 @@ class sched_model;
     return null;
   endfunction
 
+  // Find a micro-op select may pick in a cycle, which includes one removed by
+  // that cycle's flush while it waited
+  function sched_uop find_selectable(int thread, int rob, int cycle);
+    sched_uop u = find(thread, rob);
+    if (u != null) return u;
+    foreach (live[i]) begin
+      if (live[i].thread == thread && live[i].rob == rob && live[i].state == UOP_REMOVED
+          && live[i].removed_waiting && live[i].removed_cycle == cycle) begin
+        return live[i];
+      end
+    end
+    return null;
+  endfunction
+
   // Count the entries each port holds, as the binding sees them
   //
   // queued_late also counts the entries of the last cycle's flush, in case
@@ -200,13 +218,18 @@ class sched_model;
   endfunction
 
   // Remove the micro-ops of a flush, with the broadcasts of those past their read stage
+  //
+  // Select in the flush cycle does not see the flush, so entries it removes
+  // while they wait stay candidates of that cycle's select.
   function void flush(int thread, int rob, int cycle);
     sched_bcast kept[$];
+    last_flush = cycle;
     foreach (live[i]) begin
       if (live[i].thread == thread && rob_younger(
               live[i].rob, rob
           ) && (live[i].state == UOP_WAITING || live[i].state == UOP_IN_FLIGHT)) begin
         if (live[i].state == UOP_IN_FLIGHT) forget_result(live[i]);
+        live[i].removed_waiting = live[i].state == UOP_WAITING;
         live[i].state = UOP_REMOVED;
         live[i].removed_cycle = cycle;
       end
@@ -306,17 +329,18 @@ class sched_model;
   // The micro-ops a port may select in a cycle, oldest first
   //
   // A killed micro-op's result cycle may or may not still block its port, so
-  // with_killed selects the stricter reading. with_removed adds the ones this
-  // cycle's or the last cycle's flush removed, which select may still pick and
-  // then drop.
-  function void candidates(int port, int cycle, bit with_killed, bit with_removed,
-                           ref sched_uop list[$], input bit any_result = 0);
+  // with_killed selects the stricter reading. Entries this cycle's flush
+  // removed while they waited are candidates too, because select does not
+  // see the flush of its own cycle. Arbitration drops such a selection in
+  // the next cycle.
+  function void candidates(int port, int cycle, bit with_killed, ref sched_uop list[$],
+                           input bit any_result = 0);
     list.delete();
     if (blocked_until[port] >= cycle) return;
     foreach (live[i]) begin
       sched_uop u = live[i];
-      bit removed_now = u.state == UOP_REMOVED && u.removed_cycle >= cycle - 1;
-      if (!(u.state == UOP_WAITING || (with_removed && removed_now))) continue;
+      bit removed_now = u.state == UOP_REMOVED && u.removed_waiting && u.removed_cycle == cycle;
+      if (!(u.state == UOP_WAITING || removed_now)) continue;
       if (u.port != port || u.selectable_from > cycle) continue;
       if (!u.ready_at(cycle)) continue;
       if (!any_result && collides(u, cycle, with_killed)) continue;
@@ -384,9 +408,11 @@ class sched_model;
     end
   endfunction
 
-  // Note a result cycle a selection removed by the flush may still hold
-  function void phantom_result(sched_uop u, int cycle);
+  // Note the result cycle, and for a two-beat read the port's next select,
+  // that a selection dropped for the flush of its cycle may still hold
+  function void dropped(sched_uop u, int cycle);
     maybe_cycles[u.port].push_back(cycle + 3 + u.latency() + (u.two_beat ? 1 : 0));
+    if (u.two_beat) maybe_blocked[u.port] = cycle + 1;
   endfunction
 
   // Release a micro-op that left its read stage

@@ -167,7 +167,11 @@ its reason.
 - On the t1b4 build, where a port carries two classes, select sometimes
   leaves a port idle for one cycle, one or two cycles after a flush, while a
   ready micro-op waits on it. The `pyr_sched` unit testbench reports it with
-  the seeds `random ivy` and `random_heavy gneiss`, which are not in the unit
-  test list yet. No wrong value or hang has been seen with it.
+  the seeds `random ivy` and `random_heavy gneiss` of the t1b4 build. No wrong
+  value or hang has been seen with it.
+- Select in the flush cycle still leaves out the entries that flush removes,
+  while the `pyr_sched` unit testbench expects it to take the oldest ready
+  micro-op of each port among all waiting entries, removed ones included. The
+  random tests of that testbench fail on it.
 - Flushed slots of a dispatch group still count as lower slots in the port
   binding rank of that group.
