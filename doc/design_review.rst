@@ -95,7 +95,10 @@ default build unless a build is named.
      - Each source records the lane and age of its wakeup, and withdrawal is
        an AND against registered kill state. A broadcast in a dispatch cycle
        is caught from a registered copy a cycle later.
-     - ``syn/synth.sh`` (loop path reported); not yet completed at full size
+     - ``alu_chain_kill`` for the withdrawal by lane and age,
+       ``kill_dispatch_match`` for the registered copy. The loop path itself is
+       seen only by ``syn/synth.sh``, which runs outside CI and has not
+       completed at full size.
    * - Guard counters kept running during other threads' guards, and a cycle
        count alone fired on ordinary port queueing.
      - target
@@ -107,7 +110,8 @@ default build unless a build is named.
      - minor
      - Units under 40,000 cells are laid out at default size, the block at a
        reduced size, and full-size synthesis keeps a stated slack margin.
-     - ``syn/synth.sh``; layout not yet run
+     - No test, because this is a rule of the flow. ``syn/synth.sh`` runs
+       outside CI, and layout has not been run.
    * - A non-load class of latency 5 or 6 would set the scoreboard before its
        own broadcast.
      - data corruption
