@@ -76,6 +76,7 @@ class sched_env;
 
   // Directed controls
   bit force_conflict[int];
+  bit conflict_unguarded;
   bit force_miss[int];
   int fill_delay;
 
@@ -599,7 +600,10 @@ class sched_env;
       sched_uop u = ar_stage[p];
       ar_conflict[p] = 0;
       if (u == null || u.state != UOP_IN_FLIGHT) continue;
-      if (force_conflict.exists(u.id) && force_conflict[u.id]) begin
+      if (conflict_unguarded && !(guard_seen.exists(u.select_cycle) && guard_seen[u.select_cycle]))
+          begin
+        ar_conflict[p] = 1;
+      end else if (force_conflict.exists(u.id) && force_conflict[u.id]) begin
         ar_conflict[p] = 1;
         force_conflict[u.id] = 0;
       end else if (random_events && rng.chance(conflict_pct)) begin
@@ -701,7 +705,7 @@ class sched_env;
     if (in.spec_hit != 0 || in.spec_miss != 0)
       $display("  %0d hit %h miss %h", cycle, in.spec_hit, in.spec_miss);
     if (in.fill_valid) $display("  %0d fill broadcast tag %0d", cycle, in.fill_tag);
-    if (vif.guard_active || vif.guard_fill_pause) begin
+    if (vif.guard_active || vif.guard_fill_pause || vif.guard_watch_valid != '0) begin
       $display("  %0d guard active %0d pause %0d watch %b", cycle, vif.guard_active,
                vif.guard_fill_pause, vif.guard_watch_valid);
     end
@@ -1116,6 +1120,78 @@ class sched_env;
     else expect_select(consumer, 0, producer.selections[0] + LAT_MUL, "same-group consumer");
   endtask
 
+  // Every thread's micro-ops lose their bank ports unless selected by a guard
+  //
+  // Only guarded micro-ops get through, and every thread asks for a guard
+  // after the same kills, so each round of guards serves all threads in turn.
+  // The run prints the active cycles of each guard and the idle cycles
+  // between guards, and the progress checker holds every wait to the bound.
+  task test_guard_turns();
+    sched_uop list[$];
+    string line = "";
+    int gap = (2 * GUARD_KILLS - 1 < GUARD_WAIT) ? 2 * GUARD_KILLS - 1 : GUARD_WAIT;
+    int run_length = 0;
+    int idle_run = 0;
+    int lengths[$];
+    int gaps[$];
+    int passed = 0;
+    int total;
+    bit was_active = 0;
+    string text;
+    $display("phase: four ready ALU micro-ops per thread, killed unless guarded");
+    for (int k = 0; k < 4; k++) begin
+      for (int t = 0; t < THREADS; t++) list.push_back(uop_of(t, CLASS_ALU, written(t), -1, 1, 0));
+    end
+    total = list.size();
+    conflict_unguarded = 1;
+    dispatch_all(list);
+    for (int i = 0; i < 100 * THREADS && passed < total; i++) begin
+      bit active = vif.guard_active;
+      idle(1);
+
+      // rd_pass now shows what the testbench drove in the cycle just sampled
+      if (vif.rd_pass != '0 && active) passed++;
+      if (active) begin
+        if (!was_active && lengths.size() > 0) gaps.push_back(idle_run);
+        run_length++;
+        idle_run = 0;
+      end else begin
+        if (was_active) lengths.push_back(run_length);
+        run_length = 0;
+        idle_run++;
+      end
+      was_active = active;
+      line = {line, active ? ((vif.rd_pass != '0) ? "P" : "1") : ((vif.rd_pass != '0) ? "p" : ".")};
+      if (line.len() == 100) begin
+        $display("  guard %s", line);
+        line = "";
+      end
+    end
+    if (line.len() > 0) $display("  guard %s", line);
+    conflict_unguarded = 0;
+
+    // Report and check the guard timing
+    text = "";
+    foreach (lengths[i]) text = {text, $sformatf(" %0d", lengths[i])};
+    $display("  active cycles of each guard:%s", text);
+    text = "";
+    foreach (gaps[i]) text = {text, $sformatf(" %0d", gaps[i])};
+    $display("  idle cycles between guards:%s", text);
+    if (passed < total) error($sformatf("%0d of %0d micro-ops passed under a guard", passed, total));
+    foreach (lengths[i]) begin
+      if (lengths[i] > SPAN) error($sformatf("guard %0d active for %0d cycles, SPAN is %0d", i,
+                                             lengths[i], SPAN));
+    end
+
+    // A waiting request starts its guard after one idle cycle, and a thread
+    // asks again only after its kills, which take longer
+    foreach (gaps[i]) begin
+      if (gaps[i] != 1 && gaps[i] < gap) error($sformatf(
+            "%0d idle cycles between guards %0d and %0d while requests waited", gaps[i], i, i + 1));
+    end
+    drain(200);
+  endtask
+
   function void set_mix(string name);
     dispatch_pct = 60;
     dependent_pct = 40;
@@ -1170,6 +1246,7 @@ class sched_env;
       "withdraw": test_withdraw();
       "cancel": test_cancel();
       "same_group": test_same_group();
+      "guard_turns": test_guard_turns();
       default: error($sformatf("unknown test %s", test_name));
     endcase
     idle(2);

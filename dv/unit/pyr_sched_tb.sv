@@ -143,6 +143,10 @@ module pyr_sched_tb #(
 
   localparam W = ISSUE_WIDTH;
 
+  // Cycles one guard is active at most
+  localparam DRAIN = LAT_MAX - LAT_MIN + TWO_BEAT + 1;
+  localparam SPAN = ((DRAIN > 2) ? DRAIN : 2) + 3 + TWO_BEAT;
+
   `include "pyr_unit_rng.svh"
   `include "pyr_sched_model.svh"
   `include "pyr_sched_env.svh"
