@@ -278,36 +278,7 @@ micro-op. Select then takes that micro-op alone. The guard drops, and the turn
 passes to the next thread, when the micro-op leaves the read stage or is
 removed by a flush.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Quantity
-     - Formula
-     - Default
-   * - ``DRAIN``
-     - ``LAT_MAX - LAT_MIN + TB + 1``
-     - 4
-   * - ``SPAN``, cycles one guard is active at most
-     - ``max(DRAIN, 2) + 3 + TB``
-     - 7
-   * - ``GAP``, idle cycles between two guards of one thread at least
-     - ``min(GUARD_WAIT, 2*GUARD_KILLS - 1)``
-     - 7
-   * - ``PROGRESS_BOUND``
-     - ``2 + GUARD_WAIT + SPAN + (THREADS - 1) * (GUARD_WAIT / GAP + 2) * SPAN``
-     - 304
-
-TB is 1 when ``READ_PORTS`` is 1 and 0 otherwise, and the division rounds
-down. ``DRAIN`` covers the latest write claim of the last group selected
-before the guard, including a two-beat read and the write hold, and the fills
-claimed up to that cycle. The guarded micro-op is selected at most
-``max(DRAIN, 2)`` cycles after the guard starts, because one still in its kill
-window when the guard starts is back in the queue by then.
-
-The bound adds up the worst case. The watched micro-op asks for the guard
-after at most ``GUARD_WAIT`` counting cycles, two cycles after it is first
-watched. While it counts, every other thread can be served at most
-``GUARD_WAIT / GAP + 1`` times, and once it asks, at most one more time. Its
-own guard then brings it to the issue port within ``SPAN`` cycles. Note that
-the bound grows with ``THREADS`` and shrinks as ``GUARD_KILLS`` grows, because
-a thread whose micro-ops are killed quickly can be served again soon.
+``DRAIN``, ``SPAN`` and the progress bound they give are specified in
+:doc:`interface`, section Progress. ``DRAIN`` covers the latest write claim of
+the last group selected before the guard, including a two-beat read and the
+write hold, and the fills claimed up to that cycle.

@@ -495,8 +495,112 @@ whose readiness does not depend on an unresolved load or on a producer still
 inside its kill window. *U* reaches its issue port within ``PROGRESS_BOUND``
 cycles of becoming that micro-op, however the other threads collide with it,
 unless a flush removes it or an older micro-op of its thread takes its place.
-The formula for ``PROGRESS_BOUND`` and its default value are given in
-:doc:`architecture`.
+
+The bound comes from the progress guard, which is described in
+:doc:`architecture`, section Progress guard. It adds up the longest time each
+step can take between *U* becoming that micro-op and its issue port, and it
+uses three quantities of the guard. T is ``THREADS``, TB is 1 when
+``READ_PORTS`` is 1 and 0 otherwise, and every division rounds down.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Formula
+     - Default
+     - Meaning
+   * - ``DRAIN``
+     - ``LAT_MAX - LAT_MIN + TB + 1``
+     - 4
+     - cycles an active guard keeps select empty
+   * - ``SPAN``
+     - ``max(DRAIN, 2) + 3 + TB``
+     - 7
+     - cycles one guard is active at most
+   * - ``GAP``
+     - ``min(GUARD_WAIT, 2*GUARD_KILLS - 1)``
+     - 7
+     - counting cycles a thread needs before it asks for a guard again
+   * - ``TURNS``
+     - ``min((GUARD_WAIT + T) / GAP + 1, GUARD_WAIT / GAP + 2)``
+     - 10
+     - guards one other thread can have before *U*'s own
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+     - Default
+   * - *U* enters the guard's watch register and starts to count
+     - 2
+     - 2
+   * - *U* counts cycles until it asks for a guard
+     - ``GUARD_WAIT``
+     - 64
+   * - idle cycles before the guards that start after *U* asks
+     - T
+     - 4
+   * - guards of the other threads
+     - ``(T - 1) * TURNS * SPAN``
+     - 210
+   * - *U*'s own guard, from its start to *U*'s issue port
+     - ``SPAN``
+     - 7
+   * - ``PROGRESS_BOUND``, the sum
+     - ``2 + GUARD_WAIT + T + SPAN + (T - 1) * TURNS * SPAN``
+     - 287
+
+A counting cycle is one in which no guard is active, because every count of
+the guard stops while a guard is active. *U* asks for its guard once it has
+counted ``GUARD_WAIT`` cycles, or earlier when it has been killed
+``GUARD_KILLS`` times. A guard keeps select empty for ``DRAIN`` cycles, so
+that nothing selected before it can meet the guarded micro-op, and then
+selects that micro-op alone. It selects it at most ``max(DRAIN, 2)`` cycles
+after it starts, because a micro-op still in its kill window at the start is
+back in the queue by then, and it drops once the micro-op leaves the read
+stage, which is at most ``SPAN`` cycles after the start. ``SPAN`` is therefore
+both the length of another thread's guard and the time from the start of
+*U*'s own guard to *U*'s issue port.
+
+Guards are served one at a time in round-robin order. When a request waits as
+a guard drops, the next guard starts in the second cycle after, so one idle
+cycle lies between them. Such idle cycles are counting cycles. Before *U*
+asks they are part of its ``GUARD_WAIT``. After it asks, at most T guards
+start before *U*'s own is over, one for each other thread and *U*'s own, so
+at most T idle cycles are added.
+
+A thread asks again only after its next watched micro-op has counted ``GAP``
+cycles, because the counts restart when the watched micro-op changes and a
+micro-op can be killed at most every second cycle. Every guard of another
+thread that delays *U* starts from a request made by the time *U*'s guard
+starts, which is at most ``GUARD_WAIT + T`` counting cycles after *U* starts
+to count, so one other thread can have at most ``(GUARD_WAIT + T) / GAP + 1``
+of them. The first of these can be a guard already active when *U* starts to
+count. Round-robin order gives a second limit. At most ``GUARD_WAIT / GAP +
+1`` guards of one thread fall within *U*'s ``GUARD_WAIT`` counting cycles,
+and once *U* has asked, that thread is served at most once more. ``TURNS`` is
+the smaller of the two limits.
+
+The bound on each shipped build is given below. The bound progress checker
+asserts it in every top-level test and in the ``pyr_sched`` unit tests, and it
+prints the longest wait of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``PROGRESS_BOUND``
+   * - default, noskip, noshare
+     - 287
+   * - t1b4
+     - 76
+   * - t2b8
+     - 156
+   * - t6b16
+     - 520
+   * - t8b32
+     - 620
 
 Reset
 -----

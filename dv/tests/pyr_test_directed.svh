@@ -442,19 +442,22 @@ class pyr_test_directed extends pyr_test_base;
     end
   endtask
 
-  // PROGRESS_BOUND, from Pyracantha-RF architecture, section Progress guard
+  // PROGRESS_BOUND, from Pyracantha-RF interface, section Progress
   function int progress_bound();
     int two_beat = (cfg.read_ports == 1) ? 1 : 0;
     int lat_min = cfg.lat_alu;
     int drain;
     int span;
     int gap;
+    int turns;
     if (cfg.lat_mul < lat_min) lat_min = cfg.lat_mul;
     if (cfg.lat_load < lat_min) lat_min = cfg.lat_load;
     drain = cfg.lat_max() - lat_min + two_beat + 1;
     span  = ((drain > 2) ? drain : 2) + 3 + two_beat;
     gap   = (cfg.guard_wait < 2 * cfg.guard_kills - 1) ? cfg.guard_wait : 2 * cfg.guard_kills - 1;
-    return 2 + cfg.guard_wait + span + (cfg.threads - 1) * (cfg.guard_wait / gap + 2) * span;
+    turns = (cfg.guard_wait + cfg.threads) / gap + 1;
+    if (cfg.guard_wait / gap + 2 < turns) turns = cfg.guard_wait / gap + 2;
+    return 2 + cfg.guard_wait + cfg.threads + span + (cfg.threads - 1) * turns * span;
   endfunction
 
   // A random bank other than the one given
