@@ -156,10 +156,14 @@ its reason.
   only, so a write to a wrong tag that is never read goes unseen. Two
   micro-ops without sources that share class, opcode, thread and ROB id write
   equal values.
-- `PROGRESS_BOUND` (304 cycles on the default build) is derived by hand and is
-  loose. It is checked by the bound progress checker in simulation only.
-- Mutant m08 of `dv/mutants/mutants.tsv` survives both tests tried, so no
-  test yet shows its fault and it is neither proved equivalent nor waived.
+- `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
+  each step, and no test comes near it. The longest wait that `make test`
+  measured was 73 cycles (`guard_flush default iris`). The bound relies on one
+  idle cycle between guards, which the `guard_turns` unit test checks, and it
+  is checked by the bound progress checker in simulation only.
+- Mutant m08 of `dv/mutants/mutants.tsv` is killed by the
+  `guard_unsettled_source default rowan` test, but its row still names
+  `random t2b8 dune`, which it survives.
 - Formal proofs are bounded except for the bank read ports. The progress
   bound (174 cycles at the proof build) lies beyond every proof depth, so it is
   checked only in simulation, and fill completions (first at cycle 22) are
@@ -173,5 +177,8 @@ its reason.
   while the `pyr_sched` unit testbench expects it to take the oldest ready
   micro-op of each port among all waiting entries, removed ones included. The
   random tests of that testbench fail on it.
-- Flushed slots of a dispatch group still count as lower slots in the port
-  binding rank of that group.
+- The port binding rank of a dispatch group leaves out the slots of the
+  flushed thread that the flush keeps, so a later slot of the group can be
+  bound to a port other than the one with the fewest queued micro-ops. The
+  `pyr_sched` unit tests `random amber` and `random_heavy basalt` (default)
+  and `random_heavy dune` and `random ivy` (t1b4) fail on it.
