@@ -171,6 +171,18 @@ module pyr_top_chk #(
   `PYR_ASSERT_RESET(cmpl_quiet_in_reset, rst_q1, m_cmpl_valid == '0)
   `PYR_ASSERT_RESET(perf_quiet_in_reset, rst_q1, perf_events == '0)
 
+  // Check that no count passes what one cycle can hold
+  //
+  // A micro-op is counted once, the read and write kills come from the read
+  // stage, the following group from arbitration, and a miss from either.
+  `PYR_ASSERT(perf_selected_limit, 1'b1, int'(perf_selected) <= ISSUE_WIDTH)
+  `PYR_ASSERT(perf_read_stage_limit, 1'b1,
+              int'(perf_kill_read) + int'(perf_kill_write) <= ISSUE_WIDTH)
+  `PYR_ASSERT(perf_group_limit, 1'b1, int'(perf_kill_group) <= ISSUE_WIDTH)
+  `PYR_ASSERT(perf_kill_limit, 1'b1,
+              int'(perf_kill_read) + int'(perf_kill_write) + int'(perf_kill_group)
+              + int'(perf_kill_miss) <= 2 * ISSUE_WIDTH)
+
   // Check dispatch slots
   for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_slot
     logic completing;
