@@ -34,6 +34,8 @@ help:
 	@echo "make test     unit and top-level tests (dv/run_tests.sh)"
 	@echo "make mutants  one-line RTL faults, each against its own test"
 	@echo "make formal   SymbiYosys proofs at the proof build"
+	@echo "make synth    OpenROAD flow synthesis and slow-corner timing of the block,"
+	@echo "              or of one unit with UNIT=module (NUM_CORES, default 2)"
 	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS)"
 	@echo "make elab-B   elaborate one build"
 
@@ -77,3 +79,11 @@ mutants:
 .PHONY: formal
 formal:
 	bash formal/run_formal.sh
+
+# Synthesis and slow-corner timing on ASAP7, of one unit or the whole block
+UNIT ?=
+NUM_CORES ?= 2
+
+.PHONY: synth
+synth:
+	NUM_CORES=$(NUM_CORES) bash syn/synth.sh $(UNIT)

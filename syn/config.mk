@@ -1,8 +1,10 @@
-# OpenROAD flow configuration, full default build on ASAP7
+# OpenROAD flow configuration on ASAP7
 
 export PLATFORM = asap7
-export DESIGN_NAME = pyr_top
-export DESIGN_NICKNAME ?= pyr_top
+
+# A unit is synthesized alone by naming it as the top
+export DESIGN_NAME ?= pyr_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export PYR_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(PYR_ROOT)/rtl/|p' $(PYR_ROOT)/rtl/pyr.f)

@@ -1,14 +1,12 @@
 # Pyracantha-RF timing constraints, 384 MHz
 
-current_design pyr_top
+set clk_period 2604
+set input_max [expr {$clk_period * 0.30}]
+set input_min [expr {$clk_period * 0.05}]
+set output_max [expr {$clk_period * 0.30}]
+set output_min [expr {$clk_period * 0.05}]
 
-set clock_period 2604
-set input_max [expr {$clock_period * 0.30}]
-set input_min [expr {$clock_period * 0.05}]
-set output_max [expr {$clock_period * 0.30}]
-set output_min [expr {$clock_period * 0.05}]
-
-create_clock -name clk -period $clock_period [get_ports clk]
+create_clock -name clk -period $clk_period [get_ports clk]
 
 # Apply port delays
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]

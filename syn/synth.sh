@@ -1,30 +1,67 @@
 #!/usr/bin/env bash
-# Full-size synthesis and timing on ASAP7
+# Synthesis and slow-corner timing on ASAP7
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
+if [ $# -gt 1 ]; then
+  echo "usage: syn/synth.sh [UNIT]" >&2
+  exit 2
+fi
+unit=${1:-}
+top=${unit:-pyr_top}
+cores=${NUM_CORES:-2}
 root=$PWD
-work=$root/build/synth
-mkdir -p "$work"
+work=$root/build/synth/$top
+period=$(sed -n 's/^set clk_period \([0-9]*\)$/\1/p' syn/constraint.sdc)
+
+# Check the tools and the unit
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
-command -v sta >/dev/null || { echo "synth: error: sta is not on PATH" >&2; exit 1; }
+for tool in yosys openroad sta python3; do
+  command -v $tool >/dev/null || { echo "synth: error: $tool is not on PATH" >&2; exit 1; }
+done
+[ -n "$period" ] || { echo "synth: error: no clk_period in syn/constraint.sdc" >&2; exit 1; }
+if ! grep -q "^module $top\b" rtl/*.v; then
+  echo "synth: error: no module $top in rtl/" >&2
+  exit 1
+fi
 
-# Synthesize the default build
-echo "synth: running the OpenROAD flow synthesis in $work"
-(cd "$work" && TMPDIR=/tmp make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  PYR_ROOT="$root" FLOW_VARIANT=full synth)
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" PYR_ROOT="$root"
+  DESIGN_NAME="$top" DESIGN_NICKNAME="$top" FLOW_VARIANT=base NUM_CORES="$cores")
 
-results=$work/results/asap7/pyr_top/full
-netlist=$results/1_synth.v
-[ -f "$netlist" ] || netlist=$results/1_2_yosys.v
-[ -f "$netlist" ] || { echo "synth: error: no netlist in $results" >&2; exit 1; }
+# Synthesize at full default parameters
+# A new run starts clean so that a changed RTL file is never missed.
+echo "synth $top: OpenROAD flow synthesis in $work on $cores cores"
+rm -rf "$work"
+mkdir -p "$work"
+start=$SECONDS
+if ! (cd "$work" && TMPDIR=/tmp YOSYS_MAX_THREADS=$cores "${flow[@]}" synth > flow.log 2>&1); then
+  tail -20 "$work/flow.log" >&2
+  echo "synth $top: error: the flow failed, see $work/flow.log" >&2
+  exit 1
+fi
+echo "synth $top: synthesis took $(( (SECONDS - start) / 60 )) min"
+
+results=$work/results/asap7/$top/base
+reports=$work/reports/asap7/$top/base
+netlist=$results/1_2_yosys.v
+[ -f "$netlist" ] || { echo "synth $top: error: no netlist $netlist" >&2; exit 1; }
 
 # Time it at the slow corner
-libs=$(cd "$work" && make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  PYR_ROOT="$root" FLOW_VARIANT=full print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')
-[ -n "$libs" ] || { echo "synth: error: no slow-corner libraries found" >&2; exit 1; }
-echo "synth: timing $netlist"
-PYR_LIBS="$libs" PYR_NETLIST="$netlist" PYR_SDC="$root/syn/constraint.sdc" \
-  sta -no_init -exit syn/report_timing.tcl | tee "$work/timing.rpt"
-grep -q "worst slack" "$work/timing.rpt" || { echo "synth: error: no slack in the report" >&2; exit 1; }
-echo "synth: cell count in $work/reports/asap7/pyr_top/full/synth_stat.txt"
+libs=$(cd "$work" && "${flow[@]}" -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')
+[ -n "$libs" ] || { echo "synth $top: error: no slow-corner libraries" >&2; exit 1; }
+sdc="$root/syn/constraint.sdc"
+[ -n "$unit" ] && sdc="$sdc $root/syn/unit.sdc"
+echo "synth $top: OpenSTA at the slow corner with $(echo $sdc | sed "s|$root/||g")"
+if ! PYR_LIBS="$libs" PYR_NETLIST="$netlist" PYR_TOP="$top" PYR_SDC="$sdc" \
+  PYR_REPORT="$work/timing.txt" NUM_CORES="$cores" \
+  sta -no_init -exit syn/report_timing.tcl > "$work/sta.log" 2>&1; then
+  tail -20 "$work/sta.log" >&2
+  echo "synth $top: error: OpenSTA failed, see $work/sta.log" >&2
+  exit 1
+fi
+
+# Summarize
+summary=(python3 syn/synth_summary.py --top "$top" --stat "$reports/synth_stat.txt"
+  --timing "$work/timing.txt" --period $period)
+[ -z "$unit" ] && summary+=(--hierarchy)
+"${summary[@]}" | tee "$work/summary.txt"

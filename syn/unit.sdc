@@ -1,0 +1,105 @@
+# Unit timing budgets
+
+# Every signal between two units gets one arrival time, as a fraction of the
+# clock period. The driving unit must deliver it by then and the receiving
+# unit sees it arrive then, so the two halves of a path that crosses units add
+# up to one period. Ports named like the block's own ports (s_*, m_*, perf_*)
+# and rst keep the budgets of the block constraints, which are read first.
+
+set clk_period [get_property [get_clocks clk] period]
+array unset ::unit_arrival
+
+proc crossing {fraction names} {
+  foreach name $names {
+    set ::unit_arrival($name) $fraction
+  }
+}
+
+# Registered crossings
+# A signal from another unit's register arrives after clock-to-Q, a few gates
+# of decode and a buffered wire across the block. Any port not listed below is
+# held to this, so an output with more logic behind it fails here.
+set registered_arrival 0.20
+
+# Repair to the wakeup-select loop
+# Kills, withdrawals and resolutions come from registered state through a few
+# gates, because each of them gates this cycle's wakeup and select.
+crossing 0.25 {ar_kill rd_kill rd_pass wake_withdraw bcast_cancel spec_hit spec_miss}
+
+# Flush compares
+# The ROB-age compare of s_flush_* takes about a quarter period after the
+# flush arrives.
+crossing 0.55 {ar_flush rd_flush entry_flush}
+
+# Fill lane
+# The fill broadcast leaves the delay line in pyr_byp gated by the flush, and
+# it is one of the wakeup lanes, so it arrives with them.
+crossing 0.30 {fill_bcast_valid fill_bcast_tag fill_bcast_thread fill_bcast_rob}
+crossing 0.55 {fill_claim_valid fill_claim_thread fill_claim_rob fill_claim_tag fill_claim_data}
+
+# Dispatch
+# Entry allocation and port binding work on s_disp_* in its own cycle. The
+# queue writes the bound port at the end of that cycle.
+crossing 0.55 {disp_write disp_entry}
+crossing 0.60 {disp_port disp_two_beat disp_onehot}
+
+# Wakeup and select
+# Broadcast lanes are compared against every source, the requests go through
+# the age matrix, and the grants are written into the queue and the issue
+# group register. The grant order of the group is the last step.
+crossing 0.40 {lane_valid lane_tag lane_spec pass_set pass_tag entry_killed entry_leave}
+crossing 0.55 {request}
+crossing 0.60 {match_ready match_spec match_lane match_age catch_valid catch_spec catch_lane catch_age}
+crossing 0.80 {grant port_grant sel_grant oldest_in_thread}
+crossing 0.80 {sel_valid sel_tag sel_spec sel_spec_self sel_due sel_late_set sel_thread sel_rob}
+crossing 0.90 {group_older}
+
+# Arbitration
+# The bypass skip is a tag compare of registered arbitration and read-stage
+# fields.
+crossing 0.35 {ar_skip}
+
+# Register file
+# Writes are selected from this cycle's results, and reads go through the bank
+# mux and the slot crossbar from registered rows.
+crossing 0.60 {wr_valid wr_tag wr_data}
+crossing 0.70 {write_en write_addr write_data}
+crossing 0.45 {read_data}
+crossing 0.55 {slot_data}
+
+# Apply the budgets
+proc unit_budget {port default} {
+  set name [get_full_name $port]
+  regsub {\[[0-9]+\]$} $name {} base
+  if {[regexp {^(s_|m_|perf_)} $base] || $base eq "clk" || $base eq "rst"} {
+    return ""
+  }
+  if {[info exists ::unit_arrival($base)]} {
+    return [list $base $::unit_arrival($base)]
+  }
+  return [list $base $default]
+}
+
+array unset ::unit_budget_report
+set ::unit_budget_report(default) $registered_arrival
+foreach port [all_inputs] {
+  set budget [unit_budget $port $registered_arrival]
+  if {$budget eq ""} {
+    continue
+  }
+  lassign $budget base fraction
+  set_input_delay -max [expr {$clk_period * $fraction}] -clock clk $port
+  set_input_delay -min 0 -clock clk $port
+  set ::unit_budget_report(in,$base) $fraction
+}
+
+foreach port [all_outputs] {
+  set budget [unit_budget $port $registered_arrival]
+  if {$budget eq ""} {
+    continue
+  }
+  lassign $budget base fraction
+  set_output_delay -max [expr {$clk_period * (1.0 - $fraction)}] -clock clk $port
+  set_output_delay -min 0 -clock clk $port
+  set ::unit_budget_report(out,$base) $fraction
+}
