@@ -19,13 +19,18 @@ def read_lines(path):
 
 
 def parse_hierarchy(lines, top, path):
-    """Return (count, name, depth) rows of the design hierarchy section."""
+    """Return (cells, name, depth) rows of the design hierarchy section.
+
+    Yosys lists each module's own cells there, indented after the area
+    column by two spaces a level, with the units of the top at the top's
+    own indent. The top row holds the total.
+    """
     try:
         start = lines.index("=== design hierarchy ===")
     except ValueError:
         return None
     rows = []
-    row_pattern = re.compile(r"^( +)(\d+) +(\S+) +(\S+)$")
+    row_pattern = re.compile(r"^ +(\d+) +\S+ ( *)(\S+)$")
     for line in lines[start + 1:]:
         if not line.strip():
             if rows:
@@ -34,12 +39,30 @@ def parse_hierarchy(lines, top, path):
         if line.lstrip().startswith(("+", "|")):
             continue
         match = row_pattern.match(line)
-        if not match:
+        if not match or len(match.group(2)) % 2:
             raise ReportError(f"{path}: cannot parse hierarchy line '{line}'")
-        rows.append((int(match.group(2)), match.group(4), len(match.group(1))))
-    if not rows or rows[0][1] != top:
+        depth = len(match.group(2)) // 2 + (1 if rows else 0)
+        rows.append((int(match.group(1)), match.group(3), depth))
+    if not rows or rows[0][1] != top or rows[0][2] != 0:
         raise ReportError(f"{path}: hierarchy does not start with {top}")
     return rows
+
+
+def unit_totals(rows, path):
+    """Return (instance, module, cells with submodules, depth) per unit."""
+    units = []
+    for index, (own, name, depth) in enumerate(rows[1:], start=1):
+        total = own
+        for below, _, below_depth in rows[index + 1:]:
+            if below_depth <= depth:
+                break
+            total += below
+        module, _, instance = name.partition("$")
+        units.append((instance.partition(".")[2] or module, module, total, depth))
+    top_own = rows[0][0] - sum(own for own, _, _ in rows[1:])
+    if top_own < 0:
+        raise ReportError(f"{path}: unit cells add up to more than the total")
+    return units, top_own
 
 
 def parse_module_cells(lines, top, path):
@@ -123,6 +146,8 @@ def main():
         if args.hierarchy and rows is None:
             raise ReportError(f"{args.stat}: no design hierarchy section")
         cells = rows[0][0] if rows else parse_module_cells(stat, args.top, args.stat)
+        if rows:
+            units, top_own = unit_totals(rows, args.stat)
         timing = parse_timing(args.timing)
     except ReportError as error:
         print(f"synth: error: {error}", file=sys.stderr)
@@ -132,11 +157,9 @@ def main():
     print(f"synth {top}: cells {cells:,}")
     if args.hierarchy:
         print(f"synth {top}: cells per unit, submodules included")
-        for count, name, depth in rows[1:]:
-            module, _, instance = name.partition("$")
-            instance = instance.partition(".")[2] or module
-            indent = " " * (depth - rows[0][2])
-            print(f"  {count:>10,}  {indent}{instance} ({module})")
+        for instance, module, total, depth in units:
+            print(f"  {total:>10,}  {'  ' * (depth - 1)}{instance} ({module})")
+        print(f"  {top_own:>10,}  {top} own logic, with any unit the flow flattened")
     print(f"synth {top}: worst setup slack {timing['wns']:.1f} ps "
           f"against {args.period:.0f} ps at the slow corner")
     print(f"synth {top}: total negative slack {timing['tns']:.1f} ps")
