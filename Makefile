@@ -36,6 +36,7 @@ help:
 	@echo "make formal   SymbiYosys proofs at the proof build"
 	@echo "make synth    OpenROAD flow synthesis and slow-corner timing of the block,"
 	@echo "              or of one unit with UNIT=module (NUM_CORES, default 2)"
+	@echo "make pnr      reduced-size layout through routing, gate-level checks (NUM_CORES)"
 	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS)"
 	@echo "make elab-B   elaborate one build"
 
@@ -87,3 +88,8 @@ NUM_CORES ?= 2
 .PHONY: synth
 synth:
 	NUM_CORES=$(NUM_CORES) bash syn/synth.sh $(UNIT)
+
+# Reduced-size layout on ASAP7 through routing, with gate-level checks
+.PHONY: pnr
+pnr:
+	NUM_CORES=$(NUM_CORES) bash syn/pnr.sh
