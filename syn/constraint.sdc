@@ -9,13 +9,13 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # current design lacks is skipped, so a unit run reads the same file.
 array unset ::block_budget
 proc port_budget {direction fraction_max fraction_min patterns} {
-  global clk_period
   set ports [get_ports -quiet $patterns]
   if {[llength $ports] == 0} {
     return
   }
-  set delay_max [expr {$clk_period * $fraction_max}]
-  set delay_min [expr {$clk_period * $fraction_min}]
+  set period [get_property [get_clocks clk] period]
+  set delay_max [expr {$period * $fraction_max}]
+  set delay_min [expr {$period * $fraction_min}]
   if {$direction eq "in"} {
     set_input_delay -max $delay_max -clock clk $ports
     set_input_delay -min $delay_min -clock clk $ports
