@@ -30,9 +30,9 @@ class pyr_exec_unit;
   endfunction
 
   // Compute an ALU or multiply result from what the issue port showed
-  function void issue(int cycle, int port, int cls, int opcode, int thread, int rob, bit [63:0] op0,
-                      bit [63:0] op1);
-    bit [63:0] value = pyr_exec_value(cls, opcode, thread, rob, op0, op1, cfg.data_bits);
+  function void issue(int cycle, int port, int cls, int opcode, int thread, int rob,
+                      int unsigned serial, bit [63:0] op0, bit [63:0] op1);
+    bit [63:0] value = pyr_exec_value(cls, opcode, thread, rob, serial, op0, op1, cfg.data_bits);
     schedule(cycle + cfg.latency(cls), port, value);
   endfunction
 

@@ -62,12 +62,13 @@ class pyr_load_unit;
                       bit [63:0] op0, bit [63:0] op1);
     pyr_load_op op = new();
     longint k;
+    int unsigned serial = (uop != null) ? uop.id : 0;
     op.uop = uop;
     op.thread = thread;
     op.rob = rob;
     op.tag = tag;
     op.port = port;
-    op.data = pyr_load_value(op0, op1, cfg.data_bits);
+    op.data = pyr_load_value(op0, op1, serial, cfg.data_bits);
     op.hit = $urandom_range(99) < hit_percent;
     op.delay = $urandom_range(fill_delay_max);
 

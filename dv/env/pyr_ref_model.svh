@@ -278,7 +278,7 @@ class pyr_ref_model;
 
     // Compute the result, or keep the address of a load
     if (r.cls != 2) begin
-      r.result = pyr_exec_value(r.cls, r.opcode, r.thread, r.rob, r.operand[0], r.operand[1],
+      r.result = pyr_exec_value(r.cls, r.opcode, r.thread, r.rob, r.id, r.operand[0], r.operand[1],
                                 cfg.data_bits);
       r.result_known = 1;
       r.result_cycle = cycle + cfg.latency(r.cls);
@@ -311,7 +311,7 @@ class pyr_ref_model;
     r.resolved = 1;
     r.hit = hit;
     if (hit) begin
-      r.result = pyr_load_value(r.operand[0], r.operand[1], cfg.data_bits);
+      r.result = pyr_load_value(r.operand[0], r.operand[1], r.id, cfg.data_bits);
       r.result_known = 1;
       r.result_cycle = r.issue_cycle + cfg.lat_load;
     end
@@ -350,7 +350,7 @@ class pyr_ref_model;
     end
 
     // Check the tag and the data
-    expected = pyr_load_value(r.operand[0], r.operand[1], cfg.data_bits);
+    expected = pyr_load_value(r.operand[0], r.operand[1], r.id, cfg.data_bits);
     if (r.dest_valid && tag != r.dest_tag) begin
       fail($sformatf("stimulus: fill for %s has tag %0d, expected %0d", r.name(), tag, r.dest_tag));
     end

@@ -444,26 +444,33 @@ class pyr_tb_env;
       bit [63:0] op[2];
       int cls;
       int tag;
+      int unsigned serial;
       if (!issue_valid[p]) continue;
       ref_model.issue(p, issue_thread[p], issue_rob[p], issue_opcode[p], issue_class[p],
                       issue_dest_valid[p], issue_dest_tag[p], issue_operand[p][0],
                       issue_operand[p][1]);
-      op  = issue_operand[p];
+      op = issue_operand[p];
       cls = issue_class[p];
       tag = issue_dest_tag[p];
-      u   = rename.find(issue_thread[p], issue_rob[p]);
+      serial = 0;
+      u = rename.find(issue_thread[p], issue_rob[p]);
       if (u != null) begin
         u.issued = 1;
         u.issue_cycle = cycle;
         u.issue_port = p;
         cls = u.cls;
         tag = u.dest_tag;
+        serial = u.id;
 
         // Zero the operand of a missing source, as the value functions expect
         for (int s = 0; s < 2; s++) if (!u.src_valid[s]) op[s] = '0;
       end
-      if (cls == 2) loads.issue(cycle, p, u, issue_thread[p], issue_rob[p], tag, op[0], op[1]);
-      else exec.issue(cycle, p, cls, issue_opcode[p], issue_thread[p], issue_rob[p], op[0], op[1]);
+      if (cls == 2) begin
+        loads.issue(cycle, p, u, issue_thread[p], issue_rob[p], tag, op[0], op[1]);
+      end else begin
+        exec.issue(cycle, p, cls, issue_opcode[p], issue_thread[p], issue_rob[p], serial, op[0],
+                   op[1]);
+      end
     end
   endfunction
 

@@ -32,10 +32,10 @@ module ref_model_selftest;
     bit [63:0] op1 = u.src_valid[1] ? tag_value[u.src_tag[1]] : '0;
     model.issue(port, u.thread, u.rob, u.opcode, u.cls, u.dest_valid, u.dest_tag, op0 ^ corrupt,
                 op1);
-    if (u.cls == 2) tag_value[u.dest_tag] = pyr_load_value(op0, op1, cfg.data_bits);
+    if (u.cls == 2) tag_value[u.dest_tag] = pyr_load_value(op0, op1, u.id, cfg.data_bits);
     else if (u.dest_valid) begin
       tag_value[u.dest_tag] =
-          pyr_exec_value(u.cls, u.opcode, u.thread, u.rob, op0, op1, cfg.data_bits);
+          pyr_exec_value(u.cls, u.opcode, u.thread, u.rob, u.id, op0, op1, cfg.data_bits);
     end
   endfunction
 
