@@ -39,4 +39,7 @@ bind pyr_arb pyr_bank_read_chk #(`PYR_CHECK_PARAMS) u_bank_read_chk (.*);
 // Bank write ports
 bind pyr_top pyr_bank_write_chk #(`PYR_CHECK_PARAMS) u_bank_write_chk (.*);
 
+// Every register file write, handed to the reference model
+bind pyr_prf pyr_write_mon #(`PYR_CHECK_PARAMS) u_write_mon (.*);
+
 `undef PYR_CHECK_PARAMS

@@ -40,6 +40,11 @@ class pyr_ref_uop;
   bit filled;
   int fill_cycle = -1;
 
+  // Register file write
+  bit written;
+  int write_cycle = -1;
+  int write_lane = -1;
+
   function string name();
     return $sformatf("uop %0d (thread %0d rob 0x%0h)", id, thread, rob);
   endfunction
@@ -48,6 +53,7 @@ class pyr_ref_uop;
     if (removed) return $sformatf("removed at cycle %0d", remove_cycle);
     if (completed)
       return $sformatf("completed at cycle %0d on lane %0d", complete_cycle, complete_lane);
+    if (written) return $sformatf("written at cycle %0d on lane %0d", write_cycle, write_lane);
     if (filled) return $sformatf("missed, fill taken at cycle %0d", fill_cycle);
     if (resolved)
       return $sformatf(
@@ -81,6 +87,7 @@ class pyr_ref_model;
   int completed;
   int removed;
   int operands_checked;
+  int writes_checked;
 
   local pyr_tb_cfg cfg;
   local bit [63:0] mask;
@@ -94,6 +101,11 @@ class pyr_ref_model;
   local pyr_ref_uop live[int];
   local pyr_ref_uop retired[int];
   local pyr_ref_uop in_flight[$];
+
+  // Producers due on a result lane, by result cycle and port, and fills taken
+  // but not yet written, oldest first
+  local pyr_ref_uop lane_due[longint];
+  local pyr_ref_uop fills_held[$];
 
   // Flush of the current cycle
   local bit flush_seen;
@@ -113,12 +125,15 @@ class pyr_ref_model;
   function void set_cycle(int now);
     cycle = now;
     check_overdue();
+    forget_lanes();
   endfunction
 
   function void reset();
     live.delete();
     retired.delete();
     in_flight.delete();
+    lane_due.delete();
+    fills_held.delete();
     foreach (writer[tag]) begin
       writer[tag] = null;
       tag_known[tag] = 0;
@@ -284,6 +299,11 @@ class pyr_ref_model;
       r.result_cycle = cycle + cfg.latency(r.cls);
     end
     in_flight.push_back(r);
+
+    // Expect its write on the result lane of its port
+    if (port >= 0 && port < cfg.issue_width) begin
+      lane_due[lane_key(cycle + cfg.latency(r.cls), port)] = r;
+    end
   endfunction
 
   function void load_resolution(int thread, int rob, bit hit);
@@ -365,6 +385,70 @@ class pyr_ref_model;
     r.result = expected;
     r.result_known = 1;
     r.result_cycle = cycle + 1;
+    if (r.dest_valid) fills_held.push_back(r);
+  endfunction
+
+  // Match one register file write with the producer due on its lane
+  //
+  // Writes are handed over one cycle late, before that cycle's completions
+  // and flush, so a flush seen here was presented in or before the write
+  // cycle and must have suppressed the write.
+  function void write(int at, pyr_write_seen seen);
+    pyr_ref_uop r;
+    int width = cfg.issue_width;
+    bit [63:0] data = seen.data & mask;
+    string what = $sformatf("write at cycle %0d on %s", at, seen.describe());
+    string expected;
+
+    // Find the producer
+    if (seen.lane < width) r = lane_producer(at, seen.lane);
+    else if (seen.lane < 2 * width) r = lane_producer(at - 1, seen.lane - width);
+    else r = held_fill();
+    if (r == null) begin
+      fail({what, ", but no producer is due on that lane", tag_owner(seen.tag)});
+      return;
+    end
+    expected = $sformatf(", expected %s to write tag %0d data 0x%0h", r.name(), r.dest_tag, r.result
+    );
+
+    // Reject a producer that may not write
+    if (r.removed) begin
+      fail({what, ", from ", r.name(), ", which was ", r.state()});
+      return;
+    end
+    if (!r.dest_valid) begin
+      fail({what, ", from ", r.name(), ", which has no destination"});
+      return;
+    end
+    if (r.written) begin
+      fail($sformatf(
+           "%s, from %s, which was written at cycle %0d on lane %0d already",
+           what,
+           r.name(),
+           r.write_cycle,
+           r.write_lane
+           ));
+      return;
+    end
+    if (r.cls == 2 && seen.lane < 2 * width && !(r.resolved && r.hit)) begin
+      fail({what, ", from load ", r.name(), r.resolved ? ", which missed" : ", which has no hit"});
+      return;
+    end
+
+    // Record the write and compare it
+    r.written = 1;
+    r.write_cycle = at;
+    r.write_lane = seen.lane;
+    if (seen.lane == 2 * width) void'(fills_held.pop_front());
+    writes_checked++;
+    if (seen.tag != r.dest_tag || data != r.result) begin
+      fail({what, expected});
+    end else if (seen.lane == 2 * width && at < r.fill_cycle + fill_lag()) begin
+      fail($sformatf("%s, from %s taken at cycle %0d, earlier than cycle %0d", what, r.name(),
+                     r.fill_cycle, r.fill_cycle + fill_lag()));
+    end else if (!seen.named || seen.thread != r.thread || seen.rob != r.rob) begin
+      fail({what, ", expected the completion of ", r.name()});
+    end
   endfunction
 
   function void completion(int lane, int thread, int rob);
@@ -372,6 +456,7 @@ class pyr_ref_model;
     int width = cfg.issue_width;
     int key = key_of(thread, rob);
     int direct_cycle;
+    int errors_before = errors;
 
     // Find the micro-op
     if (!live.exists(key)) begin
@@ -416,6 +501,27 @@ class pyr_ref_model;
       end
     end else begin
       fail($sformatf("%s from port %0d completes on lane %0d", r.name(), r.port, lane));
+    end
+
+    // The write must be the one reported
+    if (r.dest_valid && errors == errors_before &&
+        !(r.written && r.write_lane == lane && r.write_cycle == cycle - 1)) begin
+      if (r.written) begin
+        fail($sformatf(
+             "%s completes on lane %0d, but was written at cycle %0d on lane %0d",
+             r.name(),
+             lane,
+             r.write_cycle,
+             r.write_lane
+             ));
+      end else begin
+        fail($sformatf(
+             "%s completes on lane %0d with no write of tag %0d in the cycle before",
+             r.name(),
+             lane,
+             r.dest_tag
+             ));
+      end
     end
 
     // Retire it and record the write
@@ -467,13 +573,20 @@ class pyr_ref_model;
            live[key].sources()
            });
     end
+    foreach (fills_held[i]) begin
+      if (fills_held[i].removed) continue;
+      fail($sformatf(
+           "fill of %s taken at cycle %0d was never written", fills_held[i].name(),
+           fills_held[i].fill_cycle));
+    end
     $display("[ref] cycle %0d: final check, %0d micro-ops left in flight", cycle, left);
   endfunction
 
   function void report();
     $display("[ref] dispatched %0d, issued %0d, completed %0d, removed %0d", dispatched, issued,
              completed, removed);
-    $display("[ref] operands checked %0d, errors %0d", operands_checked, errors);
+    $display("[ref] operands checked %0d, writes checked %0d, errors %0d", operands_checked,
+             writes_checked, errors);
   endfunction
 
   // Compare one delivered operand and return the value the model computes with
@@ -549,6 +662,43 @@ class pyr_ref_model;
       end
     end
     in_flight = waiting;
+  endfunction
+
+  // Producer due on the result lane of a port in a cycle
+  local function pyr_ref_uop lane_producer(int at, int port);
+    longint key = lane_key(at, port);
+    return lane_due.exists(key) ? lane_due[key] : null;
+  endfunction
+
+  // Oldest fill taken and not written, past those a flush removed
+  local function pyr_ref_uop held_fill();
+    while (fills_held.size() > 0 && fills_held[0].removed) void'(fills_held.pop_front());
+    return (fills_held.size() > 0) ? fills_held[0] : null;
+  endfunction
+
+  // Name the pending writer of a tag for an unmatched write
+  local function string tag_owner(int tag);
+    if (tag < 0 || tag >= cfg.pregs) return "";
+    if (writer[tag] == null) return $sformatf(", and tag %0d has no pending writer", tag);
+    return $sformatf(", and tag %0d belongs to %s, %s", tag, writer[tag].name(), writer[tag].state());
+  endfunction
+
+  // Drop lane entries whose hold-lane write has passed too
+  local function void forget_lanes();
+    longint stale[$];
+    foreach (lane_due[key]) begin
+      if ((key >>> 4) < longint'(cycle) - 2) stale.push_back(key);
+    end
+    foreach (stale[i]) lane_due.delete(stale[i]);
+  endfunction
+
+  // Cycles from taking a fill to its earliest write
+  local function int fill_lag();
+    return 5 + cfg.lat_max() + ((cfg.read_ports == 1) ? 1 : 0);
+  endfunction
+
+  local function longint lane_key(int at, int port);
+    return (longint'(at) <<< 4) | longint'(port);
   endfunction
 
   local function int key_of(int thread, int rob);

@@ -125,6 +125,7 @@ class pyr_tb_env;
   int reset_cycles;
   int after_reset;
   bit rst_now = 1;
+  bit rst_before = 1;
   bit powered;
   int resets;
 
@@ -150,6 +151,10 @@ class pyr_tb_env;
   int cmpl_thread[17];
   int cmpl_rob[17];
   pyr_perf_sample perf_now;
+
+  // Register file writes of the previous cycle and the monitor's clock count
+  pyr_write_seen writes[$];
+  int write_edges;
 
   // Performance totals
   pyr_perf_counts total;
@@ -306,6 +311,25 @@ class pyr_tb_env;
     vif.fill_tag = 9'(fill.tag);
     vif.fill_data = fill.data;
     return fill;
+  endfunction
+
+  // Writes the monitor saw in the previous cycle, named by this cycle's completions
+  function void collect_writes();
+    if (pyr_write_log::clock_edges != write_edges + 1) begin
+      fail_now($sformatf(
+               "the write monitor counted %0d clock edges in one cycle, expected 1",
+               pyr_write_log::clock_edges - write_edges
+               ));
+    end
+    write_edges = pyr_write_log::clock_edges;
+    writes = pyr_write_log::writes;
+    pyr_write_log::writes.delete();
+    foreach (writes[i]) begin
+      int lane = writes[i].lane;
+      writes[i].named = cmpl_valid[lane];
+      writes[i].thread = cmpl_thread[lane];
+      writes[i].rob = cmpl_rob[lane];
+    end
   endfunction
 
   // Flush of this cycle: a directed request, else a random one
@@ -507,6 +531,7 @@ class pyr_tb_env;
 
     sample_outputs();
     drive_idle();
+    collect_writes();
 
     // Check the outputs around reset
     if (rst_now && reset_cycles >= 2) check_quiet("in reset");
@@ -554,8 +579,13 @@ class pyr_tb_env;
       if (any_ready) error("s_disp_ready or s_fill_ready high while rst is high");
     end
 
-    // Completion, issue, load resolution, fill, flush, dispatch
+    // Writes of the previous cycle, completion, issue, load resolution, fill, flush, dispatch
     if (trace) show_cycle(slots, resolved, fill, flush);
+
+    // Skip the writes of a reset cycle, whose micro-ops the model has forgotten
+    if (!rst_before) begin
+      foreach (writes[i]) ref_model.write(cycle - 1, writes[i]);
+    end
     if (live_outputs) begin
       for (int lane = 0; lane <= 2 * cfg.issue_width; lane++) begin
         if (cmpl_valid[lane]) ref_model.completion(lane, cmpl_thread[lane], cmpl_rob[lane]);
@@ -606,6 +636,7 @@ class pyr_tb_env;
       flush_requests.delete();
     end
     if (rst_now) powered = 1;
+    rst_before = rst_now;
 
     // Count events
     if (!rst_now && after_reset != 1) begin
@@ -633,6 +664,10 @@ class pyr_tb_env;
   // Event trace of one cycle
   function void show_cycle(pyr_uop slots[$], pyr_load_op resolved[8], pyr_load_op fill,
                            pyr_flush_request flush);
+    foreach (writes[i]) begin
+      $display("[trace] %0d write of cycle %0d on %s%s", cycle, cycle - 1, writes[i].describe(),
+               rst_before ? ", in reset" : "");
+    end
     for (int lane = 0; lane <= 2 * cfg.issue_width; lane++) begin
       if (cmpl_valid[lane])
         $display(

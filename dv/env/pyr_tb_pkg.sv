@@ -6,6 +6,7 @@ package pyr_tb_pkg;
   `include "pyr_tb_cfg.svh"
   `include "pyr_uop.svh"
   `include "pyr_exec_fn.svh"
+  `include "pyr_write_log.svh"
   `include "pyr_ref_model.svh"
   `include "pyr_perf_model.svh"
   `include "pyr_rename.svh"

@@ -39,6 +39,18 @@ module ref_model_selftest;
     end
   endfunction
 
+  // Hand over a register file write as the monitor would, named by its completion
+  function automatic void write(int at, int lane, pyr_uop u, int tag = -1);
+    pyr_write_seen seen = new();
+    seen.lane = lane;
+    seen.tag = (tag < 0) ? u.dest_tag : tag;
+    seen.data = tag_value[u.dest_tag];
+    seen.named = 1;
+    seen.thread = u.thread;
+    seen.rob = u.rob;
+    model.write(at, seen);
+  endfunction
+
   function automatic void expect_errors(string step, int start, int count);
     int seen = model.errors - start;
     if (seen == count) begin
@@ -113,15 +125,18 @@ module ref_model_selftest;
         14: issue(a, 0);
         15: issue(b, 1);
         16: begin
+          write(15, 0, a);
           model.completion(0, 0, 1);
           issue(c, 6);
           issue(g, 3);
         end
         17: begin
+          write(16, 1, b);
           model.completion(1, 0, 2);
           issue(e, 7);
         end
         18: begin
+          write(17, 3, g);
           model.completion(3, 1, 9);
           model.load_resolution(0, 3, 1);
           model.flush(1, 8);
@@ -130,13 +145,25 @@ module ref_model_selftest;
         19: model.load_resolution(0, 5, 0);
         20: issue(d, 5);
         22: begin
+          write(21, 14, c);
           model.completion(14, 0, 3);
           model.fill(0, 5, 14, tag_value[14]);
         end
-        24: model.completion(5, 0, 4);
+        24: begin
+          write(23, 5, d);
+          model.completion(5, 0, 4);
+        end
         25: issue(f, 2);
-        27: model.completion(2, 0, 6);
-        30: model.completion(16, 0, 5);
+        27: begin
+          write(26, 2, f);
+          model.completion(2, 0, 6);
+        end
+
+        // Write the fill a claim cycle plus 4 + LAT_MAX cycles after it was taken
+        32: begin
+          write(31, 16, e);
+          model.completion(16, 0, 5);
+        end
         default: ;
       endcase
     end
@@ -165,8 +192,21 @@ module ref_model_selftest;
     model.set_cycle(45);
     model.flush(2, 2);
 
-    // Complete j twice and the removed k once
+    // Write j, the removed k, m to a wrong tag and a tag nobody writes
     model.set_cycle(46);
+    start = model.errors;
+    write(45, 0, j);
+    expect_errors("write of j", start, 0);
+    write(45, 1, k);
+    expect_errors("write of a removed micro-op", start, 1);
+    start = model.errors;
+    write(45, 2, m, m.dest_tag + 1);
+    expect_errors("write to a wrong tag", start, 1);
+    start = model.errors;
+    write(45, 3, m, 50);
+    expect_errors("write with no producer due", start, 1);
+
+    // Complete j twice and the removed k once
     model.completion(0, 2, 1);
     start = model.errors;
     model.completion(1, 2, 3);
