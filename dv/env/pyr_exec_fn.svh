@@ -23,8 +23,8 @@ endfunction
 // micro-op's dispatch count, which keeps every result apart from every other,
 // including those of micro-ops without sources that reuse a ROB id.
 function automatic bit [63:0] pyr_exec_value(int cls, int opcode, int thread, int rob,
-                                             int unsigned serial, bit [63:0] op0,
-                                             bit [63:0] op1, int data_bits);
+                                             int unsigned serial, bit [63:0] op0, bit [63:0] op1,
+                                             int data_bits);
   bit [63:0] mask;
   bit [63:0] x;
   mask = pyr_data_mask(data_bits);
@@ -42,8 +42,8 @@ endfunction
 // The sum of the operands is offset by a displacement drawn from the load's
 // dispatch serial number, so loads without sources, or with equal operands,
 // still read different addresses.
-function automatic bit [63:0] pyr_load_address(bit [63:0] op0, bit [63:0] op1,
-                                               int unsigned serial, int data_bits);
+function automatic bit [63:0] pyr_load_address(bit [63:0] op0, bit [63:0] op1, int unsigned serial,
+                                               int data_bits);
   bit [63:0] mask;
   bit [63:0] displacement;
   mask = pyr_data_mask(data_bits);

@@ -302,7 +302,7 @@ class pyr_ref_model;
 
     // Expect its write on the result lane of its port
     if (port >= 0 && port < cfg.issue_width) begin
-      lane_due[lane_key(cycle + cfg.latency(r.cls), port)] = r;
+      lane_due[lane_key(cycle+cfg.latency(r.cls), port)] = r;
     end
   endfunction
 
@@ -408,8 +408,8 @@ class pyr_ref_model;
       fail({what, ", but no producer is due on that lane", tag_owner(seen.tag)});
       return;
     end
-    expected = $sformatf(", expected %s to write tag %0d data 0x%0h", r.name(), r.dest_tag, r.result
-    );
+    expected =
+        $sformatf(", expected %s to write tag %0d data 0x%0h", r.name(), r.dest_tag, r.result);
 
     // Reject a producer that may not write
     if (r.removed) begin
@@ -444,8 +444,13 @@ class pyr_ref_model;
     if (seen.tag != r.dest_tag || data != r.result) begin
       fail({what, expected});
     end else if (seen.lane == 2 * width && at < r.fill_cycle + fill_lag()) begin
-      fail($sformatf("%s, from %s taken at cycle %0d, earlier than cycle %0d", what, r.name(),
-                     r.fill_cycle, r.fill_cycle + fill_lag()));
+      fail($sformatf(
+           "%s, from %s taken at cycle %0d, earlier than cycle %0d",
+           what,
+           r.name(),
+           r.fill_cycle,
+           r.fill_cycle + fill_lag()
+           ));
     end else if (!seen.named || seen.thread != r.thread || seen.rob != r.rob) begin
       fail({what, ", expected the completion of ", r.name()});
     end
@@ -503,7 +508,7 @@ class pyr_ref_model;
       fail($sformatf("%s from port %0d completes on lane %0d", r.name(), r.port, lane));
     end
 
-    // The write must be the one reported
+    // Check the write this completion reports
     if (r.dest_valid && errors == errors_before &&
         !(r.written && r.write_lane == lane && r.write_cycle == cycle - 1)) begin
       if (r.written) begin
@@ -576,8 +581,10 @@ class pyr_ref_model;
     foreach (fills_held[i]) begin
       if (fills_held[i].removed) continue;
       fail($sformatf(
-           "fill of %s taken at cycle %0d was never written", fills_held[i].name(),
-           fills_held[i].fill_cycle));
+           "fill of %s taken at cycle %0d was never written",
+           fills_held[i].name(),
+           fills_held[i].fill_cycle
+           ));
     end
     $display("[ref] cycle %0d: final check, %0d micro-ops left in flight", cycle, left);
   endfunction
@@ -680,7 +687,9 @@ class pyr_ref_model;
   local function string tag_owner(int tag);
     if (tag < 0 || tag >= cfg.pregs) return "";
     if (writer[tag] == null) return $sformatf(", and tag %0d has no pending writer", tag);
-    return $sformatf(", and tag %0d belongs to %s, %s", tag, writer[tag].name(), writer[tag].state());
+    return $sformatf(
+        ", and tag %0d belongs to %s, %s", tag, writer[tag].name(), writer[tag].state()
+    );
   endfunction
 
   // Drop lane entries whose hold-lane write has passed too
