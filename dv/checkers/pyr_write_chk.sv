@@ -89,6 +89,20 @@ module pyr_write_chk #(
     return 0;
   endfunction
 
+  // The test of a missing resolution turns the resolution check off, because
+  // it leaves one off on purpose to see the block recover.
+`ifdef FORMAL
+  wire ldres_required = 1'b1;
+`else
+  logic ldres_required;
+
+  initial begin
+    string test;
+    ldres_required = 1'b1;
+    if ($value$plusargs("test=%s", test) && test == "missing_resolution") ldres_required = 1'b0;
+  end
+`endif
+
   // Loads on their way to their resolution, one stage per cycle
   load_t load_reg[LOAD_PORTS][LDRES_DELAY];
   load_t resolved[LOAD_PORTS];
@@ -133,7 +147,7 @@ module pyr_write_chk #(
     assign due = resolved[n].valid && !removed(resolved[n].thread, resolved[n].rob);
 
     // Check resolution timing, which a removed load may skip
-    `PYR_ASSUME(env_ldres_presented, due, s_ldres_valid[n])
+    `PYR_ASSUME(env_ldres_presented, ldres_required && due, s_ldres_valid[n])
     `PYR_ASSUME(env_ldres_timed, s_ldres_valid[n], resolved[n].issued)
   end
 
