@@ -487,7 +487,7 @@ class pyr_ref_model;
         fail($sformatf("missed load %s completes on lane %0d, not the fill lane", r.name(), lane));
       end else if (!r.filled) begin
         fail($sformatf("missed load %s completes before its fill", r.name()));
-      end else if (cycle < r.fill_cycle + 2) begin
+      end else if (cycle < r.fill_cycle + fill_lag() + 1) begin
         fail($sformatf(
              "missed load %s completes too soon after its fill at cycle %0d", r.name(), r.fill_cycle
              ));
