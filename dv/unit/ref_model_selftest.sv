@@ -261,6 +261,26 @@ module ref_model_selftest;
       failures++;
     end
 
+    // Compare the values of micro-ops without sources that differ only in their dispatch
+    $display("[selftest] phase 6: values of micro-ops without sources");
+    for (int bits = 32; bits <= 64; bits += 32) begin
+      bit [63:0] first;
+      bit [63:0] second;
+      bit [63:0] first_load;
+      bit [63:0] second_load;
+      first = pyr_exec_value(0, 'h41, 1, 5, 100, '0, '0, bits);
+      second = pyr_exec_value(0, 'h41, 1, 5, 101, '0, '0, bits);
+      first_load = pyr_load_value('0, '0, 100, bits);
+      second_load = pyr_load_value('0, '0, 101, bits);
+      if (first == second || first_load == second_load) begin
+        $display("[selftest] FAIL %0d-bit values 0x%0h, 0x%0h, loads 0x%0h, 0x%0h", bits, first,
+                 second, first_load, second_load);
+        failures++;
+      end else begin
+        $display("[selftest] %0d-bit values of two dispatches differ, loads too", bits);
+      end
+    end
+
     if (failures == 0) $display("[selftest] PASS ref_model_selftest");
     else $fatal(1, "[selftest] FAIL ref_model_selftest, %0d step(s) failed", failures);
     $finish;
