@@ -498,9 +498,9 @@ unless a flush removes it or an older micro-op of its thread takes its place.
 
 The bound comes from the progress guard, which is described in
 :doc:`architecture`, section Progress guard. It adds up the longest time each
-step can take between *U* becoming that micro-op and its issue port, and it
-uses three quantities of the guard. T is ``THREADS``, TB is 1 when
-``READ_PORTS`` is 1 and 0 otherwise, and every division rounds down.
+step can take between *U* becoming that micro-op and its issue port, using
+the quantities below. ``LAT_MIN`` is the smallest class latency, ``LAT_MAX``
+and TB are as in the section Loads and fills, and every division rounds down.
 
 .. list-table::
    :header-rows: 1
@@ -567,8 +567,8 @@ Guards are served one at a time in round-robin order. When a request waits as
 a guard drops, the next guard starts in the second cycle after, so one idle
 cycle lies between them. Such idle cycles are counting cycles. Before *U*
 asks they are part of its ``GUARD_WAIT``. After it asks, at most T guards
-start before *U*'s own is over, one for each other thread and *U*'s own, so
-at most T idle cycles are added.
+start, one for each other thread and *U*'s own, so at most T idle cycles are
+added.
 
 A thread asks again only after its next watched micro-op has counted ``GAP``
 cycles, because the counts restart when the watched micro-op changes and a
