@@ -61,7 +61,7 @@ module pyr_progress_chk #(
     logic [WAIT_BITS-1:0] wait_reg;
 
     assign entry = guard_watch_entry[t*ENTRY_BITS+:ENTRY_BITS];
-    assign same  = watch_q[t] && entry_q[t*ENTRY_BITS+:ENTRY_BITS] == entry;
+    assign same = watch_q[t] && entry_q[t*ENTRY_BITS+:ENTRY_BITS] == entry;
     assign waits[t*WAIT_BITS+:WAIT_BITS] = wait_reg;
     assign passes[t] = guard_watch_valid[t] && same && passed;
 

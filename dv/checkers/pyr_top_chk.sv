@@ -175,13 +175,16 @@ module pyr_top_chk #(
   //
   // A micro-op is counted once, the read and write kills come from the read
   // stage, the following group from arbitration, and a miss from either.
+  int read_stage_kills;
+  int all_kills;
+
+  assign read_stage_kills = int'(perf_kill_read) + int'(perf_kill_write);
+  assign all_kills = read_stage_kills + int'(perf_kill_group) + int'(perf_kill_miss);
+
   `PYR_ASSERT(perf_selected_limit, 1'b1, int'(perf_selected) <= ISSUE_WIDTH)
-  `PYR_ASSERT(perf_read_stage_limit, 1'b1,
-              int'(perf_kill_read) + int'(perf_kill_write) <= ISSUE_WIDTH)
+  `PYR_ASSERT(perf_read_stage_limit, 1'b1, read_stage_kills <= ISSUE_WIDTH)
   `PYR_ASSERT(perf_group_limit, 1'b1, int'(perf_kill_group) <= ISSUE_WIDTH)
-  `PYR_ASSERT(perf_kill_limit, 1'b1,
-              int'(perf_kill_read) + int'(perf_kill_write) + int'(perf_kill_group)
-              + int'(perf_kill_miss) <= 2 * ISSUE_WIDTH)
+  `PYR_ASSERT(perf_kill_limit, 1'b1, all_kills <= 2 * ISSUE_WIDTH)
 
   // Check dispatch slots
   for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_slot
@@ -257,6 +260,9 @@ module pyr_top_chk #(
       logic [LDRES_DELAY-1:0] load_q;
       logic [THREAD_BITS-1:0] thread_q[LDRES_DELAY];
       logic [ROB_BITS-1:0] rob_q[LDRES_DELAY];
+      logic [THREAD_BITS-1:0] load_thread;
+      logic [ROB_BITS-1:0] load_rob;
+      logic load_live;
       logic owed;
 
       // Follow each load from its issue port to its resolution cycle
@@ -275,9 +281,10 @@ module pyr_top_chk #(
         end
       end
 
-      assign owed = load_q[LDRES_DELAY-1]
-          && live_reg[micro_op(thread_q[LDRES_DELAY-1], rob_q[LDRES_DELAY-1])]
-          && !removed(thread_q[LDRES_DELAY-1], rob_q[LDRES_DELAY-1]);
+      assign load_thread = thread_q[LDRES_DELAY-1];
+      assign load_rob = rob_q[LDRES_DELAY-1];
+      assign load_live = live_reg[micro_op(load_thread, load_rob)];
+      assign owed = load_q[LDRES_DELAY-1] && load_live && !removed(load_thread, load_rob);
 
       `PYR_ASSUME(env_ldres_present, ldres_required && owed, s_ldres_valid[INDEX])
       `PYR_ASSUME(env_ldres_issued, s_ldres_valid[INDEX], load_q[LDRES_DELAY-1])

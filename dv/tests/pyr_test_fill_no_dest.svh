@@ -26,6 +26,8 @@ class pyr_test_fill_no_dest extends pyr_test_directed;
     pyr_uop producer;
     pyr_uop waiting;
     int write;
+    int taken;
+    int producer_taken;
 
     // Name a written register, then read it after the fill is written
     bank_sources(0, bank, 2, held);
@@ -55,11 +57,13 @@ class pyr_test_fill_no_dest extends pyr_test_directed;
     dispatch({producer, waiting, load});
     settle("fill_no_dest pending tag");
     write = fill_write_cycle(producer);
-    reached(fill_cycle(load) > 0 && fill_cycle(load) < fill_cycle(producer), $sformatf(
+    taken = fill_cycle(load);
+    producer_taken = fill_cycle(producer);
+    reached(taken > 0 && taken < producer_taken, $sformatf(
             "fill naming tag %0d taken at %0d, its producer's fill at %0d",
             producer.dest_tag,
-            fill_cycle(load),
-            fill_cycle(producer)
+            taken,
+            producer_taken
             ));
     expect_that(fill_write_cycle(load) > 0, $sformatf(
                 "load completes on the fill lane: %s", where(load)));

@@ -21,8 +21,8 @@ class pyr_test_guard_unsettled_source extends pyr_test_directed;
     // The oldest queued micro-op has one written source and one on a miss
     load = make_load(0, -1, -1, ANY_BANK, 0, delay);
     half = make(0, ALU, held[0], load.dest_tag);
-    phase($sformatf("one source written, the other on a load whose fill comes after %0d cycles",
-                    delay));
+    phase($sformatf(
+          "one source written, the other on a load whose fill comes after %0d cycles", delay));
     dispatch({load, half});
     settle("guard_unsettled_source one source");
     resolved = load.issue_cycle + cfg.lat_load - 2;
@@ -50,11 +50,7 @@ class pyr_test_guard_unsettled_source extends pyr_test_directed;
     reached(load.load_hit == 0 && written - resolved > cfg.guard_wait, $sformatf(
             "load missed at %0d, fill written at %0d", resolved, written));
     expect_that(events("guard", resolved, written) == 0, $sformatf(
-                "%0d guard cycles while its readers waited",
-                events(
-                    "guard", resolved, written
-                )
-                ));
+                "%0d guard cycles while its readers waited", events("guard", resolved, written)));
     expect_that(producer.completed && producer.issue_cycle >= written, $sformatf(
                 "micro-op on the fill: %s", where(producer)));
     expect_that(reader.completed && reader.issue_cycle >= producer.issue_cycle + cfg.lat_alu,

@@ -22,9 +22,19 @@ class pyr_test_missing_resolution extends pyr_test_directed;
     end
   endtask
 
+  // Consumer outcomes
+  function bit on_result(pyr_uop load, pyr_uop consumer);
+    return consumer.completed && consumer.issue_cycle == load.issue_cycle + cfg.lat_load;
+  endfunction
+
+  function bit after_fill(pyr_uop load, pyr_uop consumer);
+    int write = fill_write_cycle(load);
+    return write > 0 && consumer.completed && consumer.issue_cycle >= write;
+  endfunction
+
   // Silent loads on every load port in four cycles running, each with a consumer
   task silent_round(output pyr_uop loads[$], output pyr_uop consumers[$]);
-    int ports[$];
+    int ports [$];
     int first;
     class_ports(LOAD, ports);
     loads = {};
@@ -54,7 +64,7 @@ class pyr_test_missing_resolution extends pyr_test_directed;
 
   // Loads that all hit or all miss on every load port, each with a consumer
   task normal_round(bit hit, output pyr_uop loads[$], output pyr_uop consumers[$]);
-    int ports[$];
+    int ports [$];
     int first;
     class_ports(LOAD, ports);
     loads = {};
@@ -95,6 +105,8 @@ class pyr_test_missing_resolution extends pyr_test_directed;
     int residues[int][int];
     int thread;
     int start;
+    int kills;
+    bit same_slot;
 
     fork
       resolve_silenced();
@@ -104,11 +116,12 @@ class pyr_test_missing_resolution extends pyr_test_directed;
     phase("loads without a hit or miss on every load port, four cycles running");
     silent_round(loads, consumers);
     foreach (loads[i]) begin
-      if (loads[i].issued) residues[cfg.load_index(loads[i].issue_port)][loads[i].issue_cycle % 4] = 1;
-      expect_that(loads[i].completed && loads[i].complete_lane == loads[i].issue_port,
-                  $sformatf("load completes from its result lane: %s", where(loads[i])));
-      expect_that(consumers[i].completed && consumers[i].issue_cycle ==
-                  loads[i].issue_cycle + cfg.lat_load, $sformatf(
+      bit direct = loads[i].completed && loads[i].complete_lane == loads[i].issue_port;
+      if (loads[i].issued) begin
+        residues[cfg.load_index(loads[i].issue_port)][loads[i].issue_cycle%4] = 1;
+      end
+      expect_that(direct, $sformatf("load completes from its result lane: %s", where(loads[i])));
+      expect_that(on_result(loads[i], consumers[i]), $sformatf(
                   "consumer issues on the load's result: %s", where(consumers[i])));
     end
     class_ports(LOAD, load_ports);
@@ -127,20 +140,18 @@ class pyr_test_missing_resolution extends pyr_test_directed;
     phase("consumer of a load without a resolution waits while a miss reuses its slot");
     dispatch({slot, slow, waiting});
     select = now() + 1;
-    reuse = make_load(0, -1, -1, ANY_BANK, 0, 2);
+    reuse  = make_load(0, -1, -1, ANY_BANK, 0, 2);
     dispatch_at(select + 3, {reuse});
     settle("missing_resolution slot reuse");
-    reached(issued_at(slot, select + 3) && issued_at(reuse, select + 7) &&
-            slot.issue_port == reuse.issue_port, $sformatf(
-            "load that misses broadcasts four cycles after the silent load on its port: %s",
-            where(reuse)
-            ));
-    expect_that(waiting.completed && fill_write_cycle(slow) > 0 &&
-                waiting.issue_cycle >= fill_write_cycle(slow), $sformatf(
+    same_slot = issued_at(slot, select + 3) && issued_at(reuse, select + 7);
+    same_slot &= slot.issue_port == reuse.issue_port;
+    reached(same_slot, $sformatf(
+            "load that misses four cycles after the silent load on its port: %s", where(reuse)));
+    expect_that(after_fill(slow, waiting), $sformatf(
                 "consumer issues after the fill of its other source: %s", where(waiting)));
 
     // A load without a resolution that a flush removes first
-    thread = (cfg.threads > 1) ? 1 : 0;
+    thread  = (cfg.threads > 1) ? 1 : 0;
     flushed = make(thread, LOAD);
     env.loads.force_silent(thread, flushed.rob, 1);
     after = make(thread, ALU, flushed.dest_tag);
@@ -150,28 +161,26 @@ class pyr_test_missing_resolution extends pyr_test_directed;
     flush_at(now() + 1, thread, cfg.rob_previous(flushed.rob));
     settle("missing_resolution flushed load");
     reached(flushed.issued, $sformatf("flushed load %s", where(flushed)));
-    expect_that(!flushed.completed && !after.issued, "flushed load and its consumer never complete");
+    expect_that(!flushed.completed && !after.issued,
+                "flushed load and its consumer never complete");
 
     // Later loads still wake their consumers early and resolve
     phase("loads that hit on every load port, eight cycles running");
     normal_round(1, loads, consumers);
     foreach (loads[i]) begin
-      expect_that(consumers[i].completed && consumers[i].issue_cycle ==
-                  loads[i].issue_cycle + cfg.lat_load, $sformatf(
+      expect_that(on_result(loads[i], consumers[i]), $sformatf(
                   "consumer of a hit issues on the load's result: %s", where(consumers[i])));
     end
     phase("loads that miss on every load port, eight cycles running");
     start = now();
     normal_round(0, loads, consumers);
     foreach (loads[i]) begin
-      expect_that(consumers[i].completed && fill_write_cycle(loads[i]) > 0 &&
-                  consumers[i].issue_cycle >= fill_write_cycle(loads[i]), $sformatf(
+      expect_that(after_fill(loads[i], consumers[i]), $sformatf(
                   "consumer of a miss issues after the fill: %s", where(consumers[i])));
     end
-    expect_that(events("miss", start, now()) >= loads.size(), $sformatf(
-                "%0d miss kills for %0d consumers woken by a load that missed",
-                events("miss", start, now()),
-                loads.size()
+    kills = events("miss", start, now());
+    expect_that(kills >= loads.size(), $sformatf(
+                "%0d miss kills for %0d consumers woken by a load that missed", kills, loads.size()
                 ));
   endtask
 endclass

@@ -1011,7 +1011,8 @@ class arb_env;
       error($sformatf("%0d file reads for sources whose valid bit is low", idle_reads));
     end
     if (late_flushes > 0) begin
-      $display("note: %0d micro-ops dropped in arbitration for the last cycle's flush", late_flushes);
+      $display("note: %0d micro-ops dropped in arbitration for the last cycle's flush",
+               late_flushes);
     end
     if (errors == 0) begin
       $display("PASS pyr_arb %s %s (%0d cycles)", test_name, seed_name, cycle);

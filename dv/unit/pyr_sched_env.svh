@@ -598,10 +598,11 @@ class sched_env;
   function void decide_conflicts();
     for (int p = 0; p < W; p++) begin
       sched_uop u = ar_stage[p];
+      bit guarded;
       ar_conflict[p] = 0;
       if (u == null || u.state != UOP_IN_FLIGHT) continue;
-      if (conflict_unguarded && !(guard_seen.exists(u.select_cycle) && guard_seen[u.select_cycle]))
-          begin
+      guarded = guard_seen.exists(u.select_cycle) && guard_seen[u.select_cycle];
+      if (conflict_unguarded && !guarded) begin
         ar_conflict[p] = 1;
       end else if (force_conflict.exists(u.id) && force_conflict[u.id]) begin
         ar_conflict[p] = 1;
@@ -1177,17 +1178,18 @@ class sched_env;
     text = "";
     foreach (gaps[i]) text = {text, $sformatf(" %0d", gaps[i])};
     $display("  idle cycles between guards:%s", text);
-    if (passed < total) error($sformatf("%0d of %0d micro-ops passed under a guard", passed, total));
+    if (passed < total)
+      error($sformatf("%0d of %0d micro-ops passed under a guard", passed, total));
     foreach (lengths[i]) begin
-      if (lengths[i] > SPAN) error($sformatf("guard %0d active for %0d cycles, SPAN is %0d", i,
-                                             lengths[i], SPAN));
+      if (lengths[i] > SPAN)
+        error($sformatf("guard %0d active for %0d cycles, SPAN is %0d", i, lengths[i], SPAN));
     end
 
     // A waiting request starts its guard after one idle cycle, and a thread
     // asks again only after its kills, which take longer
     foreach (gaps[i]) begin
-      if (gaps[i] != 1 && gaps[i] < gap) error($sformatf(
-            "%0d idle cycles between guards %0d and %0d while requests waited", gaps[i], i, i + 1));
+      string text = $sformatf("%0d idle cycles between guards %0d and %0d", gaps[i], i, i + 1);
+      if (gaps[i] != 1 && gaps[i] < gap) error({text, " while requests waited"});
     end
     drain(200);
   endtask
