@@ -234,7 +234,11 @@ Other signals
    ``fill_claim_valid``, ``fill_claim_thread``, ``fill_claim_rob``,
    ``fill_claim_tag`` and ``fill_claim_data`` pass a claimed fill from
    ``pyr_arb`` to the delay line in ``pyr_byp``, in the claim cycle. The fill
-   is written ``FILL_OFFSET`` cycles later. ``guard_fill_pause`` from
+   is written ``FILL_OFFSET`` cycles later. ``fill_claim_dest_valid`` comes
+   with it from a copy of the fill buffer in ``pyr_top``, which takes the same
+   inputs as the one in ``pyr_arb`` and keeps the fill's destination valid bit
+   as its only data. A fill without a destination is neither broadcast, nor a
+   bypass producer, nor written, and still completes. ``guard_fill_pause`` from
    ``pyr_sched`` stops fill claims. ``slot_data`` (OPERANDS*DATA_BITS) carries
    the crossbar output from ``pyr_prf`` to ``pyr_byp`` in the read cycle.
 

@@ -227,6 +227,10 @@ Ports
      - in
      - H, R
      - the missed load
+   * - ``s_fill_dest_valid``
+     - in
+     - 1
+     - the missed load has a destination
    * - ``s_fill_tag``, ``s_fill_data``
      - in
      - G, D
@@ -394,10 +398,10 @@ For every load issued on load port n, the load unit presents
 ``s_ldres_valid[n]`` at X + ``LAT_LOAD`` - 2 with ``s_ldres_hit[n]``. On a hit
 the value follows on the issue port's result lane at X + ``LAT_LOAD``. On a
 miss no result follows; the load unit instead offers a fill on the fill port
-with the load's thread, ROB id, destination tag and value, no earlier than
+with the load's thread, ROB id, destination valid bit and tag (as shown on
+``m_issue_dest_valid`` and ``m_issue_dest_tag``) and value, no earlier than
 X + ``LAT_LOAD``. A missed load completes when its fill is written, on the fill
-completion lane. A load without a destination that misses still gets a fill,
-whose tag is ignored. A hit or miss presented for a load that the block has removed
+completion lane. A hit or miss presented for a load that the block has removed
 is ignored.
 
 A fill is taken in a cycle where ``s_fill_valid`` and ``s_fill_ready`` are both
@@ -408,6 +412,12 @@ the pipeline, and is written ``4 + LAT_MAX + TB`` cycles after its claim, where
 ``LAT_MAX`` is the largest class latency and TB is 1 when ``READ_PORTS`` is 1
 and 0 otherwise. Its tag is broadcast to waiting micro-ops four cycles before
 the write, and the fill completes in the cycle after the write.
+
+A load without a destination that misses still gets a fill, presented with
+``s_fill_dest_valid`` low. Its tag and value are ignored. The fill is held and
+claimed like any other, but it wakes no micro-op and nothing is written, and
+the load completes on the fill completion lane in the cycle after the one in
+which its write would have been made.
 
 Flush
 -----

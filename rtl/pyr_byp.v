@@ -58,6 +58,7 @@ module pyr_byp #(
 
     // Claimed fill
     input wire fill_claim_valid,
+    input wire fill_claim_dest_valid,
     input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_claim_thread,
     input wire [ROB_BITS-1:0] fill_claim_rob,
     input wire [$clog2(PREGS)-1:0] fill_claim_tag,
@@ -249,6 +250,7 @@ module pyr_byp #(
       .clk(clk),
       .rst(rst),
       .fill_claim_valid(fill_claim_valid),
+      .fill_claim_dest_valid(fill_claim_dest_valid),
       .fill_claim_thread(fill_claim_thread),
       .fill_claim_rob(fill_claim_rob),
       .fill_claim_tag(fill_claim_tag),

@@ -27,6 +27,7 @@ module pyr_byp_fill #(
 
     // Claimed fill
     input wire fill_claim_valid,
+    input wire fill_claim_dest_valid,
     input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_claim_thread,
     input wire [ROB_BITS-1:0] fill_claim_rob,
     input wire [$clog2(PREGS)-1:0] fill_claim_tag,
@@ -70,6 +71,7 @@ module pyr_byp_fill #(
 
   reg [STAGES-1:0] stage_valid_reg;
   reg [STAGES-1:0] stage_valid_next;
+  reg [STAGES-1:0] stage_dest_reg;
   reg [STAGES*TAG_BITS-1:0] stage_tag_reg;
   reg [STAGES*THREAD_BITS-1:0] stage_thread_reg;
   reg [STAGES*ROB_BITS-1:0] stage_rob_reg;
@@ -81,7 +83,6 @@ module pyr_byp_fill #(
 
   wire [FLUSH_ITEMS-1:0] item_flush;
   wire [STAGES-1:0] stage_flush = item_flush[STAGES-1:0];
-  integer stage;
 
   // Compare the stages and the claim with the flush
   pyr_flush #(
@@ -115,7 +116,8 @@ module pyr_byp_fill #(
   );
 
   // Shift the valid bits
-  always @* begin
+  always @* begin : shift_valid
+    integer stage;
     stage_valid_next[0] = fill_claim_valid && !item_flush[CLAIM_ITEM];
     for (stage = 1; stage < STAGES; stage = stage + 1) begin
       stage_valid_next[stage] = stage_valid_reg[stage-1] && !stage_flush[stage-1];
@@ -132,8 +134,10 @@ module pyr_byp_fill #(
 
   // Shift the payload
   // Each stage loads only behind a valid fill to keep the data bits quiet.
-  always @(posedge clk) begin
+  always @(posedge clk) begin : shift_payload
+    integer stage;
     if (fill_claim_valid) begin
+      stage_dest_reg[0] <= fill_claim_dest_valid;
       stage_tag_reg[0+:TAG_BITS] <= fill_claim_tag;
       stage_thread_reg[0+:THREAD_BITS] <= fill_claim_thread;
       stage_rob_reg[0+:ROB_BITS] <= fill_claim_rob;
@@ -141,6 +145,7 @@ module pyr_byp_fill #(
     end
     for (stage = 1; stage < STAGES; stage = stage + 1) begin
       if (stage_valid_reg[stage-1]) begin
+        stage_dest_reg[stage] <= stage_dest_reg[stage-1];
         stage_tag_reg[stage*TAG_BITS+:TAG_BITS] <= stage_tag_reg[(stage-1)*TAG_BITS+:TAG_BITS];
         stage_thread_reg[stage*THREAD_BITS+:THREAD_BITS] <=
             stage_thread_reg[(stage-1)*THREAD_BITS+:THREAD_BITS];
@@ -156,7 +161,7 @@ module pyr_byp_fill #(
     if (rst) begin
       cmpl_valid_reg <= 1'b0;
     end else begin
-      cmpl_valid_reg <= write_valid;
+      cmpl_valid_reg <= stage_valid_reg[LAST] && !stage_flush[LAST];
     end
   end
 
@@ -166,7 +171,10 @@ module pyr_byp_fill #(
   end
 
   // Broadcast ahead of the write
-  assign fill_bcast_valid = stage_valid_reg[BCAST_STAGE] && !stage_flush[BCAST_STAGE];
+  // A fill without a destination only completes, so it is kept off the
+  // broadcast, the bypass and the write lane.
+  assign fill_bcast_valid = stage_valid_reg[BCAST_STAGE] && stage_dest_reg[BCAST_STAGE]
+      && !stage_flush[BCAST_STAGE];
   assign fill_bcast_tag = stage_tag_reg[BCAST_STAGE*TAG_BITS+:TAG_BITS];
   assign fill_bcast_thread = stage_thread_reg[BCAST_STAGE*THREAD_BITS+:THREAD_BITS];
   assign fill_bcast_rob = stage_rob_reg[BCAST_STAGE*ROB_BITS+:ROB_BITS];
@@ -175,13 +183,13 @@ module pyr_byp_fill #(
   genvar due;
   generate
     for (due = 0; due < DUE_SLOTS; due = due + 1) begin : gen_due
-      assign due_valid[due] = stage_valid_reg[LAST-due];
+      assign due_valid[due] = stage_valid_reg[LAST-due] && stage_dest_reg[LAST-due];
       assign due_tag[due*TAG_BITS+:TAG_BITS] = stage_tag_reg[(LAST-due)*TAG_BITS+:TAG_BITS];
     end
   endgenerate
 
   // Drive the write lane
-  assign write_valid = stage_valid_reg[LAST] && !stage_flush[LAST];
+  assign write_valid = stage_valid_reg[LAST] && stage_dest_reg[LAST] && !stage_flush[LAST];
   assign write_tag = stage_tag_reg[LAST*TAG_BITS+:TAG_BITS];
   assign write_data = stage_data_reg[LAST*DATA_BITS+:DATA_BITS];
 

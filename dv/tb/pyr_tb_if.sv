@@ -42,6 +42,7 @@ interface pyr_tb_if (
   logic        fill_ready;
   logic [ 2:0] fill_thread;
   logic [15:0] fill_rob;
+  logic        fill_dest_valid = 1'b1;
   logic [ 8:0] fill_tag;
   logic [63:0] fill_data;
 

@@ -207,6 +207,7 @@ module pyr_tb_top #(
       .s_fill_ready(tb.fill_ready),
       .s_fill_thread(tb.fill_thread[THREAD_BITS-1:0]),
       .s_fill_rob(tb.fill_rob[ROB_BITS-1:0]),
+      .s_fill_dest_valid(tb.fill_dest_valid),
       .s_fill_tag(tb.fill_tag[TAG_BITS-1:0]),
       .s_fill_data(tb.fill_data[DATA_BITS-1:0]),
       .s_flush_valid(tb.flush_valid),
