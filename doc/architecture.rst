@@ -229,6 +229,10 @@ Bypass (``pyr_byp`` to the others)
       * - ``wr_valid``, ``wr_tag``, ``wr_data``
         - COMPLETION_LANES, times TAG_BITS, times DATA_BITS
         - writes at the end of this cycle: direct lanes, hold lanes, fill
+      * - ``wr_due``
+        - COMPLETION_LANES
+        - from registers: the lane has its write slot this cycle, and only the
+          flush or a missing result can clear its ``wr_valid``
 
 Other signals
    ``fill_claim_valid``, ``fill_claim_thread``, ``fill_claim_rob``,

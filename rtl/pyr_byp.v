@@ -94,6 +94,7 @@ module pyr_byp #(
     output wire [ROB_BITS-1:0] fill_bcast_rob,
 
     // Write lanes
+    output wire [2*ISSUE_WIDTH:0] wr_due,
     output wire [2*ISSUE_WIDTH:0] wr_valid,
     output wire [(2*ISSUE_WIDTH+1)*$clog2(PREGS)-1:0] wr_tag,
     output wire [(2*ISSUE_WIDTH+1)*DATA_BITS-1:0] wr_data,
@@ -201,9 +202,11 @@ module pyr_byp #(
           .hold_valid(hold_valid[port]),
           .hold_tag(hold_tag[port*TAG_BITS+:TAG_BITS]),
           .hold_data(hold_data[port*DATA_BITS+:DATA_BITS]),
+          .direct_write_due(wr_due[port]),
           .direct_write_valid(wr_valid[port]),
           .direct_write_tag(wr_tag[port*TAG_BITS+:TAG_BITS]),
           .direct_write_data(wr_data[port*DATA_BITS+:DATA_BITS]),
+          .held_write_due(wr_due[HOLD_LANE+port]),
           .held_write_valid(wr_valid[HOLD_LANE+port]),
           .held_write_tag(wr_tag[(HOLD_LANE+port)*TAG_BITS+:TAG_BITS]),
           .held_write_data(wr_data[(HOLD_LANE+port)*DATA_BITS+:DATA_BITS]),
@@ -264,6 +267,7 @@ module pyr_byp #(
       .fill_bcast_rob(fill_bcast_rob),
       .due_valid(fill_due_valid),
       .due_tag(fill_due_tag),
+      .write_due(wr_due[FILL_WRITE_LANE]),
       .write_valid(wr_valid[FILL_WRITE_LANE]),
       .write_tag(wr_tag[FILL_WRITE_LANE*TAG_BITS+:TAG_BITS]),
       .write_data(fill_data),

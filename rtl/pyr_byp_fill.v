@@ -49,6 +49,7 @@ module pyr_byp_fill #(
     output wire [DUE_SLOTS*$clog2(PREGS)-1:0] due_tag,
 
     // Write lane
+    output wire write_due,
     output wire write_valid,
     output wire [$clog2(PREGS)-1:0] write_tag,
     output wire [DATA_BITS-1:0] write_data,
@@ -189,7 +190,8 @@ module pyr_byp_fill #(
   endgenerate
 
   // Drive the write lane
-  assign write_valid = stage_valid_reg[LAST] && stage_dest_reg[LAST] && !stage_flush[LAST];
+  assign write_due = stage_valid_reg[LAST] && stage_dest_reg[LAST];
+  assign write_valid = write_due && !stage_flush[LAST];
   assign write_tag = stage_tag_reg[LAST*TAG_BITS+:TAG_BITS];
   assign write_data = stage_data_reg[LAST*DATA_BITS+:DATA_BITS];
 

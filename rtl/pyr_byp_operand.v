@@ -60,8 +60,6 @@ module pyr_byp_operand #(
   wire [LANES-1:0] next_match;
   reg [DATA_BITS-1:0] now_value;
   reg [DATA_BITS-1:0] hold_value;
-  integer lane;
-  integer port;
 
   // Compare the source with every producer
   genvar index;
@@ -81,7 +79,9 @@ module pyr_byp_operand #(
 
   // Mux the read-stage value
   // The selects come from registered tags, so only the data legs are late.
-  always @* begin
+  always @* begin : read_mux
+    integer lane;
+    integer port;
     now_value = {DATA_BITS{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       now_value = now_value | ({DATA_BITS{now_match[lane]}} & lane_data[lane*DATA_BITS+:DATA_BITS]);
@@ -124,7 +124,8 @@ module pyr_byp_operand #(
 
   // Mux the issue-stage value
   // This AND-OR level is the only path from a block input to an output.
-  always @* begin
+  always @* begin : issue_mux
+    integer lane;
     operand = {DATA_BITS{issue_keep_reg}} & operand_reg;
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       operand = operand

@@ -71,9 +71,11 @@ module pyr_byp_port #(
     output wire [DATA_BITS-1:0] hold_data,
 
     // Write lanes
+    output wire direct_write_due,
     output wire direct_write_valid,
     output wire [$clog2(PREGS)-1:0] direct_write_tag,
     output wire [DATA_BITS-1:0] direct_write_data,
+    output wire held_write_due,
     output wire held_write_valid,
     output wire [$clog2(PREGS)-1:0] held_write_tag,
     output wire [DATA_BITS-1:0] held_write_data,
@@ -345,9 +347,14 @@ module pyr_byp_port #(
   assign hold_data = hold_data_reg;
 
   // Drive the write lanes
+  // A lane is due from registered state alone. The flush and the result port
+  // can only drop its write, so pyr_prf steers on the due bits and gates the
+  // bank write enables late.
+  assign direct_write_due = flight_valid_reg[0] && flight_dest_reg[0] && !flight_hold_reg[0];
   assign direct_write_valid = result_write && !flight_hold_reg[0];
   assign direct_write_tag = flight_tag_reg[0+:TAG_BITS];
   assign direct_write_data = s_result_data;
+  assign held_write_due = hold_valid_reg;
   assign held_write_valid = hold_valid_reg && !hold_flush;
   assign held_write_tag = hold_tag_reg;
   assign held_write_data = hold_data_reg;

@@ -36,6 +36,7 @@ module pyr_prf #(
     output wire [2*ISSUE_WIDTH*DATA_BITS-1:0] slot_data,
 
     // Write lanes
+    input wire [2*ISSUE_WIDTH:0] wr_due,
     input wire [2*ISSUE_WIDTH:0] wr_valid,
     input wire [(2*ISSUE_WIDTH+1)*$clog2(PREGS)-1:0] wr_tag,
     input wire [(2*ISSUE_WIDTH+1)*DATA_BITS-1:0] wr_data
@@ -65,10 +66,13 @@ module pyr_prf #(
       integer k;
 
       // Rank lanes bound for this bank
-      // The ranks come from OR trees over the lower lanes rather than a
-      // running count, to keep the late wr_valid out of a ripple chain.
+      // The ranks use wr_due, which comes from registers, and the late
+      // wr_valid gates only the write enables. The write-slot reservation
+      // lets no more than WRITE_PORTS lanes be due in one bank, so every due
+      // lane gets a port. The ranks come from OR trees over the lower lanes
+      // rather than a running count.
       for (lane = 0; lane < COMPLETION_LANES; lane = lane + 1) begin : gen_lane
-        assign lane_hit[lane] = wr_valid[lane] && wr_tag[lane*TAG_BITS+:BANK_BITS] == BANK_ID;
+        assign lane_hit[lane] = wr_due[lane] && wr_tag[lane*TAG_BITS+:BANK_BITS] == BANK_ID;
 
         if (lane == 0) begin : gen_first
           assign one_below[lane] = 1'b0;
@@ -93,13 +97,12 @@ module pyr_prf #(
         write_data = {WRITE_PORTS * DATA_BITS{1'b0}};
         for (k = 0; k < WRITE_PORTS; k = k + 1) begin
           for (l = 0; l < COMPLETION_LANES; l = l + 1) begin
-            if (lane_select[l*WRITE_PORTS+k]) begin
-              write_en[k] = 1'b1;
-              write_addr[k*ROW_BITS+:ROW_BITS] = write_addr[k*ROW_BITS+:ROW_BITS]
-                  | wr_tag[l*TAG_BITS+BANK_BITS+:ROW_BITS];
-              write_data[k*DATA_BITS+:DATA_BITS] = write_data[k*DATA_BITS+:DATA_BITS]
-                  | wr_data[l*DATA_BITS+:DATA_BITS];
-            end
+            write_en[k] = write_en[k] | (lane_select[l*WRITE_PORTS+k] & wr_valid[l]);
+            write_addr[k*ROW_BITS+:ROW_BITS] = write_addr[k*ROW_BITS+:ROW_BITS]
+                | ({ROW_BITS{lane_select[l*WRITE_PORTS+k]}}
+                & wr_tag[l*TAG_BITS+BANK_BITS+:ROW_BITS]);
+            write_data[k*DATA_BITS+:DATA_BITS] = write_data[k*DATA_BITS+:DATA_BITS]
+                | ({DATA_BITS{lane_select[l*WRITE_PORTS+k]}} & wr_data[l*DATA_BITS+:DATA_BITS]);
           end
         end
       end

@@ -290,6 +290,7 @@ module pyr_top #(
   wire [THREAD_BITS-1:0] fill_copy_thread;
   wire [ROB_BITS-1:0] fill_copy_rob;
   wire [TAG_BITS-1:0] fill_copy_tag;
+  wire [COMPLETION_LANES-1:0] wr_due;
   wire [COMPLETION_LANES-1:0] wr_valid;
   wire [COMPLETION_LANES*TAG_BITS-1:0] wr_tag;
   wire [COMPLETION_LANES*DATA_BITS-1:0] wr_data;
@@ -724,6 +725,7 @@ module pyr_top #(
       .fill_bcast_tag(fill_bcast_tag),
       .fill_bcast_thread(fill_bcast_thread),
       .fill_bcast_rob(fill_bcast_rob),
+      .wr_due(wr_due),
       .wr_valid(wr_valid),
       .wr_tag(wr_tag),
       .wr_data(wr_data),
@@ -758,6 +760,7 @@ module pyr_top #(
       .rd_bank_read_row(rd_bank_read_row),
       .rd_slot_port(rd_slot_port),
       .slot_data(slot_data),
+      .wr_due(wr_due),
       .wr_valid(wr_valid),
       .wr_tag(wr_tag),
       .wr_data(wr_data)
