@@ -225,7 +225,10 @@ Bypass (``pyr_byp`` to the others)
       * - ``fill_bcast_valid``, ``fill_bcast_tag``, ``fill_bcast_thread``,
           ``fill_bcast_rob``
         - 1, TAG_BITS, THREAD_BITS, ROB_BITS
-        - the fill lane broadcast, ``FILL_LEAD`` cycles before its write
+        - the fill lane broadcast, ``FILL_LEAD`` cycles before its write, from
+          registers only, so a fill removed by the flush of the same cycle is
+          still broadcast (like the ALU lanes) and ``pyr_sched`` keeps it out
+          of its records
       * - ``wr_valid``, ``wr_tag``, ``wr_data``
         - COMPLETION_LANES, times TAG_BITS, times DATA_BITS
         - writes at the end of this cycle: direct lanes, hold lanes, fill

@@ -173,9 +173,10 @@ module pyr_byp_fill #(
 
   // Broadcast ahead of the write
   // A fill without a destination only completes, so it is kept off the
-  // broadcast, the bypass and the write lane.
-  assign fill_bcast_valid = stage_valid_reg[BCAST_STAGE] && stage_dest_reg[BCAST_STAGE]
-      && !stage_flush[BCAST_STAGE];
+  // broadcast, the bypass and the write lane. The broadcast ignores the flush
+  // of this cycle to keep the flush compare out of the wakeup path. It can
+  // only wake micro-ops of the flushed thread that the same flush removes.
+  assign fill_bcast_valid = stage_valid_reg[BCAST_STAGE] && stage_dest_reg[BCAST_STAGE];
   assign fill_bcast_tag = stage_tag_reg[BCAST_STAGE*TAG_BITS+:TAG_BITS];
   assign fill_bcast_thread = stage_thread_reg[BCAST_STAGE*THREAD_BITS+:THREAD_BITS];
   assign fill_bcast_rob = stage_rob_reg[BCAST_STAGE*ROB_BITS+:ROB_BITS];
