@@ -225,16 +225,27 @@ Bypass (``pyr_byp`` to the others)
       * - ``fill_bcast_valid``, ``fill_bcast_tag``, ``fill_bcast_thread``,
           ``fill_bcast_rob``
         - 1, TAG_BITS, THREAD_BITS, ROB_BITS
-        - the fill lane broadcast, ``FILL_LEAD`` cycles before its write
+        - the fill lane broadcast, ``FILL_LEAD`` cycles before its write, from
+          registers only, so a fill removed by the flush of the same cycle is
+          still broadcast (like the ALU lanes) and ``pyr_sched`` keeps it out
+          of its records
       * - ``wr_valid``, ``wr_tag``, ``wr_data``
         - COMPLETION_LANES, times TAG_BITS, times DATA_BITS
         - writes at the end of this cycle: direct lanes, hold lanes, fill
+      * - ``wr_due``
+        - COMPLETION_LANES
+        - from registers: the lane has its write slot this cycle, and only the
+          flush or a missing result can clear its ``wr_valid``
 
 Other signals
    ``fill_claim_valid``, ``fill_claim_thread``, ``fill_claim_rob``,
    ``fill_claim_tag`` and ``fill_claim_data`` pass a claimed fill from
    ``pyr_arb`` to the delay line in ``pyr_byp``, in the claim cycle. The fill
-   is written ``FILL_OFFSET`` cycles later. ``guard_fill_pause`` from
+   is written ``FILL_OFFSET`` cycles later. ``fill_claim_dest_valid`` comes
+   with it from a copy of the fill buffer in ``pyr_top``, which takes the same
+   inputs as the one in ``pyr_arb`` and keeps the fill's destination valid bit
+   as its only data. A fill without a destination is neither broadcast, nor a
+   bypass producer, nor written, and still completes. ``guard_fill_pause`` from
    ``pyr_sched`` stops fill claims. ``slot_data`` (OPERANDS*DATA_BITS) carries
    the crossbar output from ``pyr_prf`` to ``pyr_byp`` in the read cycle.
 
