@@ -5,6 +5,7 @@ class pyr_load_op;
   int thread;
   int rob;
   int tag;
+  bit dest_valid;
   int port;
   bit hit;
   int delay;
@@ -77,7 +78,7 @@ class pyr_load_unit;
 
   // Decide hit or miss and schedule the resolution
   function void issue(int cycle, int port, pyr_uop uop, int thread, int rob, int tag,
-                      bit [63:0] op0, bit [63:0] op1);
+                      bit dest_valid, bit [63:0] op0, bit [63:0] op1);
     pyr_load_op op = new();
     longint k;
     int unsigned serial = (uop != null) ? uop.id : 0;
@@ -85,6 +86,7 @@ class pyr_load_unit;
     op.thread = thread;
     op.rob = rob;
     op.tag = tag;
+    op.dest_valid = dest_valid;
     op.port = port;
     op.data = pyr_load_value(op0, op1, serial, cfg.data_bits);
     op.hit = $urandom_range(99) < hit_percent;

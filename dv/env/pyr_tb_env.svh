@@ -225,6 +225,7 @@ class pyr_tb_env;
     vif.fill_thread = 3'($urandom());
     vif.fill_rob = 16'($urandom());
     vif.fill_tag = 9'($urandom());
+    vif.fill_dest_valid = 1'($urandom());
     vif.fill_data = {$urandom(), $urandom()};
     vif.flush_valid = 0;
     vif.flush_thread = 3'($urandom());
@@ -309,6 +310,7 @@ class pyr_tb_env;
     vif.fill_thread = 3'(fill.thread);
     vif.fill_rob = 16'(fill.rob);
     vif.fill_tag = 9'(fill.tag);
+    vif.fill_dest_valid = fill.dest_valid;
     vif.fill_data = fill.data;
     return fill;
   endfunction
@@ -468,6 +470,7 @@ class pyr_tb_env;
       bit [63:0] op[2];
       int cls;
       int tag;
+      bit dest_valid;
       int unsigned serial;
       if (!issue_valid[p]) continue;
       ref_model.issue(p, issue_thread[p], issue_rob[p], issue_opcode[p], issue_class[p],
@@ -476,6 +479,7 @@ class pyr_tb_env;
       op = issue_operand[p];
       cls = issue_class[p];
       tag = issue_dest_tag[p];
+      dest_valid = issue_dest_valid[p];
       serial = 0;
       u = rename.find(issue_thread[p], issue_rob[p]);
       if (u != null) begin
@@ -484,13 +488,14 @@ class pyr_tb_env;
         u.issue_port = p;
         cls = u.cls;
         tag = u.dest_tag;
+        dest_valid = u.dest_valid;
         serial = u.id;
 
         // Zero the operand of a missing source, as the value functions expect
         for (int s = 0; s < 2; s++) if (!u.src_valid[s]) op[s] = '0;
       end
       if (cls == 2) begin
-        loads.issue(cycle, p, u, issue_thread[p], issue_rob[p], tag, op[0], op[1]);
+        loads.issue(cycle, p, u, issue_thread[p], issue_rob[p], tag, dest_valid, op[0], op[1]);
       end else begin
         exec.issue(cycle, p, cls, issue_opcode[p], issue_thread[p], issue_rob[p], serial, op[0],
                    op[1]);
