@@ -5,6 +5,7 @@ rtl/pyr_prf.v
 rtl/pyr_iq.v
 rtl/pyr_sched_age.v
 rtl/pyr_sched_bcast.v
+rtl/pyr_sched_wake.v
 rtl/pyr_sched_guard.v
 rtl/pyr_sched_bind.v
 rtl/pyr_sched.v

@@ -122,13 +122,30 @@ module pyr_sched #(
   localparam BUSY_BITS = LAT_MAX + 1;
   localparam ITEMS = 2 * IQ_ENTRIES;
 
-  // Cycles from select to broadcast
-  reg [ISSUE_WIDTH*BUSY_BITS-1:0] busy_reg;
-
   localparam [DUE_BITS-1:0] DUE_ALU = LAT_ALU[DUE_BITS-1:0] - 1'b1;
   localparam [DUE_BITS-1:0] DUE_MUL = LAT_MUL[DUE_BITS-1:0] - 1'b1;
   localparam [DUE_BITS-1:0] DUE_LOAD = LAT_LOAD[DUE_BITS-1:0] - 1'b1;
+  localparam [BUSY_BITS-1:0] BUSY_FIRST = 1;
 
+  // Fields of the selected micro-op, in the order they are packed
+  localparam PICK_THREAD = 0;
+  localparam PICK_ROB = PICK_THREAD + THREAD_BITS;
+  localparam PICK_OPCODE = PICK_ROB + ROB_BITS;
+  localparam PICK_CLASS = PICK_OPCODE + OP_BITS;
+  localparam PICK_SRC0_VALID = PICK_CLASS + CLASS_BITS;
+  localparam PICK_SRC0_TAG = PICK_SRC0_VALID + 1;
+  localparam PICK_SRC1_VALID = PICK_SRC0_TAG + TAG_BITS;
+  localparam PICK_SRC1_TAG = PICK_SRC1_VALID + 1;
+  localparam PICK_DEST_VALID = PICK_SRC1_TAG + TAG_BITS;
+  localparam PICK_DEST_TAG = PICK_DEST_VALID + 1;
+  localparam PICK_TWO_BEAT = PICK_DEST_TAG + TAG_BITS;
+  localparam PICK_NOW = PICK_TWO_BEAT + 1;
+  localparam PICK_SPEC = PICK_NOW + 1;
+  localparam PICK_ENTRY = PICK_SPEC + SPEC_BITS;
+  localparam PICK_DUE = PICK_ENTRY + ENTRY_BITS;
+  localparam PICK_BITS = PICK_DUE + DUE_BITS;
+
+  // Cycles from select to broadcast
   function [DUE_BITS-1:0] due_of;
     input [CLASS_BITS-1:0] class_code;
     input two_beat;
@@ -142,21 +159,6 @@ module pyr_sched #(
     end
   endfunction
 
-  // Result cycle of a port already taken
-  function busy_at;
-    input integer port;
-    input [DUE_BITS-1:0] due;
-    integer m;
-    begin
-      busy_at = 1'b0;
-      for (m = 0; m < BUSY_BITS; m = m + 1) begin
-        if (due == m[DUE_BITS-1:0]) begin
-          busy_at = busy_reg[port*BUSY_BITS+m];
-        end
-      end
-    end
-  endfunction
-
   // A producer of latency 4 or more sets the scoreboard at its broadcast
   function late_set_of;
     input [CLASS_BITS-1:0] class_code;
@@ -165,11 +167,10 @@ module pyr_sched #(
     end
   endfunction
 
-  integer e;
-  integer k;
-  integer p;
-  integer l;
-  integer o;
+  genvar e;
+  genvar k;
+  genvar p;
+  genvar b;
 
   // Bind each slot to the least loaded port of its class
   wire [ISSUE_WIDTH*PORT_BITS-1:0] bound_port;
@@ -213,20 +214,51 @@ module pyr_sched #(
 
   assign disp_port = bound_port;
 
-  // Decode the entries written this cycle
-  reg [ISSUE_WIDTH*IQ_ENTRIES-1:0] disp_onehot;
+  // Decode the entries written this cycle and in the last cycle
+  reg [ISSUE_WIDTH*ENTRY_BITS-1:0] fresh_entry_reg;
+  wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] disp_onehot;
+  wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] fresh_onehot;
 
-  always @(*) begin
-    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-      for (e = 0; e < IQ_ENTRIES; e = e + 1) begin
-        disp_onehot[k*IQ_ENTRIES+e] = disp_write[k]
-            & (disp_entry[k*ENTRY_BITS+:ENTRY_BITS] == e[ENTRY_BITS-1:0]);
+  always @(posedge clk) begin
+    fresh_entry_reg <= disp_entry;
+  end
+
+  generate
+    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_disp_slot
+      for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
+        localparam [ENTRY_BITS-1:0] ENTRY = e;
+
+        assign disp_onehot[k*IQ_ENTRIES+e] = disp_write[k]
+            & (disp_entry[k*ENTRY_BITS+:ENTRY_BITS] == ENTRY);
+        assign fresh_onehot[k*IQ_ENTRIES+e] = (fresh_entry_reg[k*ENTRY_BITS+:ENTRY_BITS] == ENTRY);
       end
+    end
+  endgenerate
+
+  // Keep the flush for one cycle. Wakeup, request and select never see the
+  // flush of their own cycle, which the repair applies to the issue group a
+  // cycle later.
+  reg last_flush_valid_reg;
+  reg [THREAD_BITS-1:0] last_flush_thread_reg;
+  reg [ROB_BITS-1:0] last_flush_rob_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_flush_valid_reg <= 1'b0;
+    end else begin
+      last_flush_valid_reg <= s_flush_valid;
     end
   end
 
+  always @(posedge clk) begin
+    last_flush_thread_reg <= s_flush_thread;
+    last_flush_rob_reg <= s_flush_rob;
+  end
+
   // Broadcast lanes, dispatch match and scoreboard
+  wire [ISSUE_WIDTH-1:0] sel_any;
   wire [ISSUE_WIDTH-1:0] sel_valid;
+  wire [ISSUE_WIDTH-1:0] sel_now;
   wire [ISSUE_WIDTH*TAG_BITS-1:0] sel_tag;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec_self;
@@ -272,6 +304,7 @@ module pyr_sched #(
       .clk(clk),
       .rst(rst),
       .sel_valid(sel_valid),
+      .sel_now(sel_now),
       .sel_tag(sel_tag),
       .sel_spec(sel_spec),
       .sel_spec_self(sel_spec_self),
@@ -289,9 +322,9 @@ module pyr_sched #(
       .fill_bcast_tag(fill_bcast_tag),
       .fill_bcast_thread(fill_bcast_thread),
       .fill_bcast_rob(fill_bcast_rob),
-      .s_flush_valid(s_flush_valid),
-      .s_flush_thread(s_flush_thread),
-      .s_flush_rob(s_flush_rob),
+      .last_flush_valid(last_flush_valid_reg),
+      .last_flush_thread(last_flush_thread_reg),
+      .last_flush_rob(last_flush_rob_reg),
       .s_disp_valid(s_disp_valid),
       .s_disp_src0_valid(s_disp_src0_valid),
       .s_disp_src0_tag(s_disp_src0_tag),
@@ -316,141 +349,122 @@ module pyr_sched #(
   );
 
   // Source state, operand 2e+s is source s of entry e
-  reg [ITEMS-1:0] ready_reg;
-  reg [ITEMS*SPEC_BITS-1:0] spec_reg;
-  reg [ITEMS*PORT_BITS-1:0] wake_lane_reg;
-  reg [ITEMS*WAKE_AGES-1:0] wake_age_reg;
-  reg [ISSUE_WIDTH*ENTRY_BITS-1:0] fresh_entry_reg;
+  wire [ITEMS-1:0] effective;
+  wire [ITEMS-1:0] settled;
+  wire [ITEMS*SPEC_BITS-1:0] src_spec;
 
-  always @(posedge clk) begin
-    fresh_entry_reg <= disp_entry;
-  end
+  pyr_sched_wake #(
+      .THREADS(THREADS),
+      .PREGS(PREGS),
+      .BANKS(BANKS),
+      .READ_PORTS(READ_PORTS),
+      .WRITE_PORTS(WRITE_PORTS),
+      .ISSUE_WIDTH(ISSUE_WIDTH),
+      .DATA_BITS(DATA_BITS),
+      .IQ_ENTRIES(IQ_ENTRIES),
+      .IQ_THREAD_CAP(IQ_THREAD_CAP),
+      .LAT_ALU(LAT_ALU),
+      .LAT_MUL(LAT_MUL),
+      .LAT_LOAD(LAT_LOAD),
+      .BYPASS_SKIP(BYPASS_SKIP),
+      .READ_SHARE(READ_SHARE),
+      .PORT_CLASSES(PORT_CLASSES),
+      .ROB_BITS(ROB_BITS),
+      .OP_BITS(OP_BITS),
+      .GUARD_KILLS(GUARD_KILLS),
+      .GUARD_WAIT(GUARD_WAIT)
+  ) u_wake (
+      .clk(clk),
+      .rst(rst),
+      .entry_src0_valid(entry_src0_valid),
+      .entry_src0_tag(entry_src0_tag),
+      .entry_src1_valid(entry_src1_valid),
+      .entry_src1_tag(entry_src1_tag),
+      .disp_onehot(disp_onehot),
+      .fresh_onehot(fresh_onehot),
+      .lane_valid(lane_valid),
+      .lane_tag(lane_tag),
+      .lane_spec(lane_spec),
+      .match_ready(match_ready),
+      .match_spec(match_spec),
+      .match_lane(match_lane),
+      .match_age(match_age),
+      .catch_valid(catch_valid),
+      .catch_spec(catch_spec),
+      .catch_lane(catch_lane),
+      .catch_age(catch_age),
+      .wake_withdraw(wake_withdraw),
+      .spec_hit(spec_hit),
+      .spec_miss(spec_miss),
+      .src_effective(effective),
+      .src_settled(settled),
+      .src_spec(src_spec)
+  );
 
-  wire [ITEMS-1:0] src_tag_valid;
-  wire [ITEMS*TAG_BITS-1:0] src_tag;
+  // Find the issue group that the last cycle's flush removes
+  reg [ISSUE_WIDTH-1:0] ar_valid_reg;
+  reg [ISSUE_WIDTH*THREAD_BITS-1:0] ar_thread_reg;
+  reg [ISSUE_WIDTH*ROB_BITS-1:0] ar_rob_reg;
+  reg [ISSUE_WIDTH*DUE_BITS-1:0] ar_due_reg;
+  wire [ISSUE_WIDTH-1:0] ar_removed;
 
-  genvar i;
-  generate
-    for (i = 0; i < IQ_ENTRIES; i = i + 1) begin : g_entry_src
-      assign src_tag_valid[2*i] = entry_src0_valid[i];
-      assign src_tag_valid[2*i+1] = entry_src1_valid[i];
-      assign src_tag[2*i*TAG_BITS+:TAG_BITS] = entry_src0_tag[i*TAG_BITS+:TAG_BITS];
-      assign src_tag[(2*i+1)*TAG_BITS+:TAG_BITS] = entry_src1_tag[i*TAG_BITS+:TAG_BITS];
-    end
-  endgenerate
+  pyr_flush #(
+      .THREADS(THREADS),
+      .PREGS(PREGS),
+      .BANKS(BANKS),
+      .READ_PORTS(READ_PORTS),
+      .WRITE_PORTS(WRITE_PORTS),
+      .ISSUE_WIDTH(ISSUE_WIDTH),
+      .DATA_BITS(DATA_BITS),
+      .IQ_ENTRIES(IQ_ENTRIES),
+      .IQ_THREAD_CAP(IQ_THREAD_CAP),
+      .LAT_ALU(LAT_ALU),
+      .LAT_MUL(LAT_MUL),
+      .LAT_LOAD(LAT_LOAD),
+      .BYPASS_SKIP(BYPASS_SKIP),
+      .READ_SHARE(READ_SHARE),
+      .PORT_CLASSES(PORT_CLASSES),
+      .ROB_BITS(ROB_BITS),
+      .OP_BITS(OP_BITS),
+      .GUARD_KILLS(GUARD_KILLS),
+      .GUARD_WAIT(GUARD_WAIT),
+      .ITEMS(ISSUE_WIDTH)
+  ) u_ar_flush (
+      .flush_valid(last_flush_valid_reg),
+      .flush_thread(last_flush_thread_reg),
+      .flush_rob(last_flush_rob_reg),
+      .item_thread(ar_thread_reg),
+      .item_rob(ar_rob_reg),
+      .item_flush(ar_removed)
+  );
 
-  // Withdrawals of one lane
-  function [WAKE_AGES-1:0] withdrawn_by;
-    input [PORT_BITS-1:0] lane;
-    integer m;
-    begin
-      withdrawn_by = {WAKE_AGES{1'b0}};
-      for (m = 0; m < ISSUE_WIDTH; m = m + 1) begin
-        if (lane == m[PORT_BITS-1:0]) begin
-          withdrawn_by = wake_withdraw[m*WAKE_AGES+:WAKE_AGES];
-        end
-      end
-    end
-  endfunction
+  wire [ISSUE_WIDTH-1:0] ar_dropped = ar_valid_reg & ar_removed;
 
-  // Clear sources whose wakeup is withdrawn or whose load missed
-  reg [ITEMS-1:0] effective;
-  reg [ITEMS-1:0] settled;
-
-  always @(*) begin
-    for (o = 0; o < ITEMS; o = o + 1) begin
-      effective[o] = ready_reg[o] & ~|(wake_age_reg[o*WAKE_AGES+:WAKE_AGES] &
-                                       withdrawn_by(wake_lane_reg[o*PORT_BITS+:PORT_BITS])) & ~|(
-          spec_reg[o*SPEC_BITS+:SPEC_BITS] & spec_miss);
-      settled[o] = ready_reg[o] & ~|spec_reg[o*SPEC_BITS+:SPEC_BITS]
-          & ~|wake_age_reg[o*WAKE_AGES+:WAKE_AGES];
-    end
-  end
-
-  // Wake sources from the lanes, the late catch or the dispatch match
-  reg [ITEMS-1:0] ready_next;
-  reg [ITEMS*SPEC_BITS-1:0] spec_next;
-  reg [ITEMS*PORT_BITS-1:0] wake_lane_next;
-  reg [ITEMS*WAKE_AGES-1:0] wake_age_next;
-  reg woken;
-  reg [SPEC_BITS-1:0] woken_spec;
-  reg [PORT_BITS-1:0] woken_lane;
-  reg woken_port;
-  integer s;
-
-  always @(*) begin
-    for (o = 0; o < ITEMS; o = o + 1) begin
-      e = o >> 1;
-      s = o & 1;
-      woken = 1'b0;
-      woken_spec = {SPEC_BITS{1'b0}};
-      woken_lane = {PORT_BITS{1'b0}};
-      woken_port = 1'b0;
-      for (l = 0; l < LANES; l = l + 1) begin
-        if (lane_valid[l] && lane_tag[l*TAG_BITS+:TAG_BITS] == src_tag[o*TAG_BITS+:TAG_BITS]) begin
-          woken = 1'b1;
-          woken_spec = woken_spec | (lane_spec[l*SPEC_BITS+:SPEC_BITS] & ~spec_hit);
-          if (l < ISSUE_WIDTH) begin
-            woken_lane = woken_lane | l[PORT_BITS-1:0];
-            woken_port = 1'b1;
-          end
-        end
-      end
-
-      ready_next[o] = effective[o];
-      spec_next[o*SPEC_BITS+:SPEC_BITS] =
-          effective[o] ? (spec_reg[o*SPEC_BITS+:SPEC_BITS] & ~spec_hit) : {SPEC_BITS{1'b0}};
-      wake_lane_next[o*PORT_BITS+:PORT_BITS] = wake_lane_reg[o*PORT_BITS+:PORT_BITS];
-      wake_age_next[o*WAKE_AGES+:WAKE_AGES] = effective[o]
-          ? (wake_age_reg[o*WAKE_AGES+:WAKE_AGES] << 1) : {WAKE_AGES{1'b0}};
-
-      if (!effective[o] && src_tag_valid[o] && woken) begin
-        ready_next[o] = 1'b1;
-        spec_next[o*SPEC_BITS+:SPEC_BITS] = woken_spec;
-        wake_lane_next[o*PORT_BITS+:PORT_BITS] = woken_lane;
-        wake_age_next[o*WAKE_AGES+:WAKE_AGES] = {{(WAKE_AGES - 1) {1'b0}}, woken_port};
-      end else begin
-        for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-          if (!effective[o] && catch_valid[2*k+s]
-              && fresh_entry_reg[k*ENTRY_BITS+:ENTRY_BITS] == e[ENTRY_BITS-1:0]) begin
-            ready_next[o] = 1'b1;
-            spec_next[o*SPEC_BITS+:SPEC_BITS] = catch_spec[(2*k+s)*SPEC_BITS+:SPEC_BITS];
-            wake_lane_next[o*PORT_BITS+:PORT_BITS] = catch_lane[(2*k+s)*PORT_BITS+:PORT_BITS];
-            wake_age_next[o*WAKE_AGES+:WAKE_AGES] = catch_age[(2*k+s)*WAKE_AGES+:WAKE_AGES];
-          end
-        end
-      end
-
-      for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-        if (disp_onehot[k*IQ_ENTRIES+e]) begin
-          ready_next[o] = match_ready[2*k+s];
-          spec_next[o*SPEC_BITS+:SPEC_BITS] = match_spec[(2*k+s)*SPEC_BITS+:SPEC_BITS];
-          wake_lane_next[o*PORT_BITS+:PORT_BITS] = match_lane[(2*k+s)*PORT_BITS+:PORT_BITS];
-          wake_age_next[o*WAKE_AGES+:WAKE_AGES] = match_age[(2*k+s)*WAKE_AGES+:WAKE_AGES];
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) begin
-      ready_reg <= {ITEMS{1'b0}};
-      spec_reg <= {ITEMS * SPEC_BITS{1'b0}};
-      wake_age_reg <= {ITEMS * WAKE_AGES{1'b0}};
-    end else begin
-      ready_reg <= ready_next;
-      spec_reg <= spec_next;
-      wake_age_reg <= wake_age_next;
-    end
-  end
-
-  always @(posedge clk) begin
-    wake_lane_reg <= wake_lane_next;
-  end
-
-  // Per-port select limits from earlier selections
+  // Port limits from earlier selections. A micro-op dropped in arbitration
+  // gives back its result cycle and second read beat at once, or its port
+  // would idle for no reason.
+  reg [ISSUE_WIDTH*BUSY_BITS-1:0] busy_reg;
   reg [ISSUE_WIDTH-1:0] second_beat_reg;
   reg [PHASE_BITS-1:0] phase_reg;
+  wire [ISSUE_WIDTH*BUSY_BITS-1:0] busy_live;
+  wire [ISSUE_WIDTH*BUSY_BITS-1:0] port_block;
+  wire [ISSUE_WIDTH-1:0] second_live = second_beat_reg & ~ar_dropped;
+
+  generate
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port_limit
+      wire [BUSY_BITS-1:0] returned = {BUSY_BITS{ar_dropped[p]}}
+          & ((BUSY_FIRST << ar_due_reg[p*DUE_BITS+:DUE_BITS]) >> 1);
+
+      assign busy_live[p*BUSY_BITS+:BUSY_BITS] = busy_reg[p*BUSY_BITS+:BUSY_BITS] & ~returned;
+
+      if (pyr_mixed_port(p)) begin : g_mixed
+        assign port_block[p*BUSY_BITS+:BUSY_BITS] =
+            {BUSY_BITS{second_live[p]}} | busy_live[p*BUSY_BITS+:BUSY_BITS];
+      end else begin : g_single
+        assign port_block[p*BUSY_BITS+:BUSY_BITS] = {BUSY_BITS{second_live[p]}};
+      end
+    end
+  endgenerate
 
   // Guard
   wire guard_hold;
@@ -458,42 +472,47 @@ module pyr_sched #(
   wire [ENTRY_BITS-1:0] guard_entry;
 
   // Request select for every waiting entry with both sources effective
-  reg [IQ_ENTRIES-1:0] request;
-  reg [IQ_ENTRIES*ISSUE_WIDTH-1:0] port_onehot;
-  reg [IQ_ENTRIES*DUE_BITS-1:0] entry_due;
+  wire [IQ_ENTRIES-1:0] request;
+  wire [IQ_ENTRIES-1:0] candidate;
+  wire [IQ_ENTRIES*ISSUE_WIDTH-1:0] port_onehot;
+  wire [IQ_ENTRIES*DUE_BITS-1:0] entry_due;
+  wire [IQ_ENTRIES-1:0] entry_now;
 
-  always @(*) begin
-    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin
-      entry_due[e*DUE_BITS+:DUE_BITS] =
-          due_of(entry_class[e*CLASS_BITS+:CLASS_BITS], entry_two_beat[e]);
-      request[e] = entry_waiting[e] & effective[2*e] & effective[2*e+1]
-          & (~guard_hold | (guard_serve & (guard_entry == e[ENTRY_BITS-1:0])));
-      for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-        port_onehot[e*ISSUE_WIDTH+p] = (entry_port[e*PORT_BITS+:PORT_BITS] == p[PORT_BITS-1:0]);
-        if (port_onehot[e*ISSUE_WIDTH+p] && (second_beat_reg[p] || (pyr_mixed_port(
-                p
-            ) && busy_at(
-                p, entry_due[e*DUE_BITS+:DUE_BITS]
-            )))) begin
-          request[e] = 1'b0;
-        end
+  generate
+    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_request
+      localparam [ENTRY_BITS-1:0] ENTRY = e;
+
+      wire [PORT_BITS-1:0] port = entry_port[e*PORT_BITS+:PORT_BITS];
+      wire [DUE_BITS-1:0] due = due_of(entry_class[e*CLASS_BITS+:CLASS_BITS], entry_two_beat[e]);
+      wire [BUSY_BITS-1:0] block = port_block[port*BUSY_BITS+:BUSY_BITS];
+      wire port_free = ~block[due];
+      wire guard_allows = ~guard_hold | (guard_serve & (guard_entry == ENTRY));
+
+      assign request[e] = entry_waiting[e] & port_free & guard_allows & effective[2*e]
+          & effective[2*e+1];
+      assign candidate[e] = entry_valid[e] & settled[2*e] & settled[2*e+1];
+      assign entry_due[e*DUE_BITS+:DUE_BITS] = due;
+      assign entry_now[e] = entry_dest_valid[e] & (due == {DUE_BITS{1'b0}});
+
+      for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port
+        assign port_onehot[e*ISSUE_WIDTH+p] = (port == p);
       end
     end
-  end
+  endgenerate
 
   // Oldest-first select
   wire [IQ_ENTRIES-1:0] grant;
   wire [IQ_ENTRIES-1:0] oldest_in_thread;
-  reg [ISSUE_WIDTH*IQ_ENTRIES-1:0] port_grant;
+  wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] port_grant;
   wire [ISSUE_WIDTH*ISSUE_WIDTH-1:0] group_older;
 
-  always @(*) begin
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      for (e = 0; e < IQ_ENTRIES; e = e + 1) begin
-        port_grant[p*IQ_ENTRIES+e] = grant[e] & port_onehot[e*ISSUE_WIDTH+p];
+  generate
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port_grant
+      for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
+        assign port_grant[p*IQ_ENTRIES+e] = grant[e] & port_onehot[e*ISSUE_WIDTH+p];
       end
     end
-  end
+  endgenerate
 
   pyr_sched_age #(
       .THREADS(THREADS),
@@ -525,142 +544,120 @@ module pyr_sched #(
       .entry_thread(entry_thread),
       .request(request),
       .grant(grant),
-      .candidate(entry_valid & settled_entry(settled)),
+      .candidate(candidate),
       .oldest_in_thread(oldest_in_thread),
       .port_grant(port_grant),
       .group_older(group_older)
   );
 
-  // Both sources settled
-  function [IQ_ENTRIES-1:0] settled_entry;
-    input [ITEMS-1:0] bits;
-    integer m;
-    begin
-      for (m = 0; m < IQ_ENTRIES; m = m + 1) begin
-        settled_entry[m] = bits[2*m] & bits[2*m+1];
-      end
-    end
-  endfunction
+  assign sel_grant = grant;
 
-  assign sel_grant = grant & ~entry_flush;
-
-  // Read the selected micro-op of each port
-  reg [ISSUE_WIDTH-1:0] sel_any;
-  reg [ISSUE_WIDTH-1:0] sel_removed;
-  reg [ISSUE_WIDTH*THREAD_BITS-1:0] pick_thread;
-  reg [ISSUE_WIDTH*ROB_BITS-1:0] pick_rob;
-  reg [ISSUE_WIDTH*OP_BITS-1:0] pick_opcode;
-  reg [ISSUE_WIDTH*CLASS_BITS-1:0] pick_class;
-  reg [ISSUE_WIDTH-1:0] pick_src0_valid;
-  reg [ISSUE_WIDTH*TAG_BITS-1:0] pick_src0_tag;
-  reg [ISSUE_WIDTH-1:0] pick_src1_valid;
-  reg [ISSUE_WIDTH*TAG_BITS-1:0] pick_src1_tag;
-  reg [ISSUE_WIDTH-1:0] pick_dest_valid;
-  reg [ISSUE_WIDTH*TAG_BITS-1:0] pick_dest_tag;
-  reg [ISSUE_WIDTH-1:0] pick_two_beat;
-  reg [ISSUE_WIDTH*SPEC_BITS-1:0] pick_spec;
-  reg [ISSUE_WIDTH*ENTRY_BITS-1:0] pick_entry;
-  reg [ISSUE_WIDTH*DUE_BITS-1:0] pick_due;
-
-  always @(*) begin
-    sel_any = {ISSUE_WIDTH{1'b0}};
-    sel_removed = {ISSUE_WIDTH{1'b0}};
-    pick_thread = {ISSUE_WIDTH * THREAD_BITS{1'b0}};
-    pick_rob = {ISSUE_WIDTH * ROB_BITS{1'b0}};
-    pick_opcode = {ISSUE_WIDTH * OP_BITS{1'b0}};
-    pick_class = {ISSUE_WIDTH * CLASS_BITS{1'b0}};
-    pick_src0_valid = {ISSUE_WIDTH{1'b0}};
-    pick_src0_tag = {ISSUE_WIDTH * TAG_BITS{1'b0}};
-    pick_src1_valid = {ISSUE_WIDTH{1'b0}};
-    pick_src1_tag = {ISSUE_WIDTH * TAG_BITS{1'b0}};
-    pick_dest_valid = {ISSUE_WIDTH{1'b0}};
-    pick_dest_tag = {ISSUE_WIDTH * TAG_BITS{1'b0}};
-    pick_two_beat = {ISSUE_WIDTH{1'b0}};
-    pick_spec = {ISSUE_WIDTH * SPEC_BITS{1'b0}};
-    pick_entry = {ISSUE_WIDTH * ENTRY_BITS{1'b0}};
-    pick_due = {ISSUE_WIDTH * DUE_BITS{1'b0}};
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      for (e = 0; e < IQ_ENTRIES; e = e + 1) begin
-        if (port_grant[p*IQ_ENTRIES+e]) begin
-          sel_any[p] = 1'b1;
-          sel_removed[p] = sel_removed[p] | entry_flush[e];
-          pick_thread[p*THREAD_BITS+:THREAD_BITS] = pick_thread[p*THREAD_BITS+:THREAD_BITS]
-              | entry_thread[e*THREAD_BITS+:THREAD_BITS];
-          pick_rob[p*ROB_BITS+:ROB_BITS] = pick_rob[p*ROB_BITS+:ROB_BITS]
-              | entry_rob[e*ROB_BITS+:ROB_BITS];
-          pick_opcode[p*OP_BITS+:OP_BITS] = pick_opcode[p*OP_BITS+:OP_BITS]
-              | entry_opcode[e*OP_BITS+:OP_BITS];
-          pick_class[p*CLASS_BITS+:CLASS_BITS] = pick_class[p*CLASS_BITS+:CLASS_BITS]
-              | entry_class[e*CLASS_BITS+:CLASS_BITS];
-          pick_src0_valid[p] = pick_src0_valid[p] | entry_src0_valid[e];
-          pick_src0_tag[p*TAG_BITS+:TAG_BITS] = pick_src0_tag[p*TAG_BITS+:TAG_BITS]
-              | entry_src0_tag[e*TAG_BITS+:TAG_BITS];
-          pick_src1_valid[p] = pick_src1_valid[p] | entry_src1_valid[e];
-          pick_src1_tag[p*TAG_BITS+:TAG_BITS] = pick_src1_tag[p*TAG_BITS+:TAG_BITS]
-              | entry_src1_tag[e*TAG_BITS+:TAG_BITS];
-          pick_dest_valid[p] = pick_dest_valid[p] | entry_dest_valid[e];
-          pick_dest_tag[p*TAG_BITS+:TAG_BITS] = pick_dest_tag[p*TAG_BITS+:TAG_BITS]
-              | entry_dest_tag[e*TAG_BITS+:TAG_BITS];
-          pick_two_beat[p] = pick_two_beat[p] | entry_two_beat[e];
-          pick_spec[p*SPEC_BITS+:SPEC_BITS] = pick_spec[p*SPEC_BITS+:SPEC_BITS]
-              | ((spec_reg[2*e*SPEC_BITS+:SPEC_BITS] | spec_reg[(2*e+1)*SPEC_BITS+:SPEC_BITS])
-              & ~spec_hit);
-          pick_entry[p*ENTRY_BITS+:ENTRY_BITS] = pick_entry[p*ENTRY_BITS+:ENTRY_BITS]
-              | e[ENTRY_BITS-1:0];
-          pick_due[p*DUE_BITS+:DUE_BITS] = pick_due[p*DUE_BITS+:DUE_BITS]
-              | entry_due[e*DUE_BITS+:DUE_BITS];
-        end
-      end
-    end
-  end
-
-  // Give each selected load the speculation slot of its broadcast cycle
-  reg [ISSUE_WIDTH*SPEC_BITS-1:0] pick_self;
-  reg [PHASE_BITS-1:0] slot_phase;
-  integer phase;
-
-  always @(*) begin
-    pick_self = {ISSUE_WIDTH * SPEC_BITS{1'b0}};
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      slot_phase = phase_reg + pick_due[p*DUE_BITS+:PHASE_BITS];
-      for (phase = 0; phase < SPEC_DEPTH; phase = phase + 1) begin
-        if (PORT_CLASSES[p*MASK_BITS+MASK_LOAD]
-            && pick_class[p*CLASS_BITS+:CLASS_BITS] == CLASS_LOAD
-            && slot_phase == phase[PHASE_BITS-1:0]) begin
-          pick_self[p*SPEC_BITS+pyr_load_index(PORT_CLASSES, p)*SPEC_DEPTH+phase] = sel_any[p];
-        end
-      end
-    end
-  end
-
-  assign sel_valid = sel_any & pick_dest_valid;
-  assign sel_tag = pick_dest_tag;
-  assign sel_spec = pick_spec;
-  assign sel_spec_self = pick_self;
-  assign sel_due = pick_due;
-  assign sel_thread = pick_thread;
-  assign sel_rob = pick_rob;
+  // Pack the fields of each entry that the selected micro-op carries
+  wire [IQ_ENTRIES*PICK_BITS-1:0] payload;
 
   generate
-    for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_late_set
-      assign sel_late_set[i] = late_set_of(pick_class[i*CLASS_BITS+:CLASS_BITS]);
+    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_payload
+      localparam [ENTRY_BITS-1:0] ENTRY = e;
+
+      assign payload[e*PICK_BITS+:PICK_BITS] = {
+        entry_due[e*DUE_BITS+:DUE_BITS],
+        ENTRY,
+        src_spec[2*e*SPEC_BITS+:SPEC_BITS] | src_spec[(2*e+1)*SPEC_BITS+:SPEC_BITS],
+        entry_now[e],
+        entry_two_beat[e],
+        entry_dest_tag[e*TAG_BITS+:TAG_BITS],
+        entry_dest_valid[e],
+        entry_src1_tag[e*TAG_BITS+:TAG_BITS],
+        entry_src1_valid[e],
+        entry_src0_tag[e*TAG_BITS+:TAG_BITS],
+        entry_src0_valid[e],
+        entry_class[e*CLASS_BITS+:CLASS_BITS],
+        entry_opcode[e*OP_BITS+:OP_BITS],
+        entry_rob[e*ROB_BITS+:ROB_BITS],
+        entry_thread[e*THREAD_BITS+:THREAD_BITS]
+      };
     end
   endgenerate
 
-  // Track result cycles and second read beats per port
-  reg [ISSUE_WIDTH*BUSY_BITS-1:0] busy_next;
+  // Read the selected micro-op of each port as an AND-OR over the one-hot grant
+  wire [ISSUE_WIDTH*PICK_BITS-1:0] picked;
 
-  always @(*) begin
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      busy_next[p*BUSY_BITS+:BUSY_BITS] = busy_reg[p*BUSY_BITS+:BUSY_BITS];
-      for (l = 0; l < BUSY_BITS; l = l + 1) begin
-        if (sel_any[p] && pick_due[p*DUE_BITS+:DUE_BITS] == l[DUE_BITS-1:0]) begin
-          busy_next[p*BUSY_BITS+l] = 1'b1;
-        end
+  generate
+    for (b = 0; b < PICK_BITS; b = b + 1) begin : g_pick_bit
+      wire [IQ_ENTRIES-1:0] column;
+
+      for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
+        assign column[e] = payload[e*PICK_BITS+b];
       end
-      busy_next[p*BUSY_BITS+:BUSY_BITS] = busy_next[p*BUSY_BITS+:BUSY_BITS] >> 1;
+
+      for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port
+        assign picked[p*PICK_BITS+b] = |(port_grant[p*IQ_ENTRIES+:IQ_ENTRIES] & column);
+      end
     end
-  end
+  endgenerate
+
+  wire [ISSUE_WIDTH*CLASS_BITS-1:0] pick_class;
+  wire [ISSUE_WIDTH*OP_BITS-1:0] pick_opcode;
+  wire [ISSUE_WIDTH-1:0] pick_src0_valid;
+  wire [ISSUE_WIDTH*TAG_BITS-1:0] pick_src0_tag;
+  wire [ISSUE_WIDTH-1:0] pick_src1_valid;
+  wire [ISSUE_WIDTH*TAG_BITS-1:0] pick_src1_tag;
+  wire [ISSUE_WIDTH-1:0] pick_dest_valid;
+  wire [ISSUE_WIDTH-1:0] pick_two_beat;
+  wire [ISSUE_WIDTH*ENTRY_BITS-1:0] pick_entry;
+  wire [ISSUE_WIDTH*SPEC_BITS-1:0] pick_self;
+
+  generate
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_pick
+      wire [PICK_BITS-1:0] fields = picked[p*PICK_BITS+:PICK_BITS];
+
+      assign sel_any[p] = |port_grant[p*IQ_ENTRIES+:IQ_ENTRIES];
+      assign sel_thread[p*THREAD_BITS+:THREAD_BITS] = fields[PICK_THREAD+:THREAD_BITS];
+      assign sel_rob[p*ROB_BITS+:ROB_BITS] = fields[PICK_ROB+:ROB_BITS];
+      assign pick_opcode[p*OP_BITS+:OP_BITS] = fields[PICK_OPCODE+:OP_BITS];
+      assign pick_class[p*CLASS_BITS+:CLASS_BITS] = fields[PICK_CLASS+:CLASS_BITS];
+      assign pick_src0_valid[p] = fields[PICK_SRC0_VALID];
+      assign pick_src0_tag[p*TAG_BITS+:TAG_BITS] = fields[PICK_SRC0_TAG+:TAG_BITS];
+      assign pick_src1_valid[p] = fields[PICK_SRC1_VALID];
+      assign pick_src1_tag[p*TAG_BITS+:TAG_BITS] = fields[PICK_SRC1_TAG+:TAG_BITS];
+      assign pick_dest_valid[p] = fields[PICK_DEST_VALID];
+      assign sel_tag[p*TAG_BITS+:TAG_BITS] = fields[PICK_DEST_TAG+:TAG_BITS];
+      assign pick_two_beat[p] = fields[PICK_TWO_BEAT];
+      assign sel_now[p] = fields[PICK_NOW];
+      assign sel_spec[p*SPEC_BITS+:SPEC_BITS] = fields[PICK_SPEC+:SPEC_BITS] & ~spec_hit;
+      assign pick_entry[p*ENTRY_BITS+:ENTRY_BITS] = fields[PICK_ENTRY+:ENTRY_BITS];
+      assign sel_due[p*DUE_BITS+:DUE_BITS] = fields[PICK_DUE+:DUE_BITS];
+      assign sel_valid[p] = sel_any[p] & fields[PICK_DEST_VALID];
+      assign sel_late_set[p] = late_set_of(fields[PICK_CLASS+:CLASS_BITS]);
+
+      // Give each selected load the speculation slot of its broadcast cycle
+      if (PORT_CLASSES[p*MASK_BITS+MASK_LOAD]) begin : g_load
+        localparam BASE = pyr_load_index(PORT_CLASSES, p) * SPEC_DEPTH;
+        localparam [SPEC_BITS-1:0] FIRST = 1;
+
+        wire [PHASE_BITS-1:0] phase = phase_reg + fields[PICK_DUE+:PHASE_BITS];
+        wire load = sel_any[p] & (fields[PICK_CLASS+:CLASS_BITS] == CLASS_LOAD);
+
+        assign pick_self[p*SPEC_BITS+:SPEC_BITS] = {SPEC_BITS{load}} & ((FIRST << phase) << BASE);
+      end else begin : g_other
+        assign pick_self[p*SPEC_BITS+:SPEC_BITS] = {SPEC_BITS{1'b0}};
+      end
+    end
+  endgenerate
+
+  assign sel_spec_self = pick_self;
+
+  // Track result cycles and second read beats per port
+  wire [ISSUE_WIDTH*BUSY_BITS-1:0] busy_next;
+
+  generate
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_busy
+      wire [BUSY_BITS-1:0] taken = {BUSY_BITS{sel_any[p]}}
+          & (BUSY_FIRST << sel_due[p*DUE_BITS+:DUE_BITS]);
+
+      assign busy_next[p*BUSY_BITS+:BUSY_BITS] = (busy_live[p*BUSY_BITS+:BUSY_BITS] | taken) >> 1;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
@@ -674,11 +671,9 @@ module pyr_sched #(
     end
   end
 
-  // Issue-group register, with this cycle's flush applied
-  reg [ISSUE_WIDTH-1:0] ar_valid_reg;
+  // Issue-group register. A micro-op of a thread flushed in its select cycle
+  // enters it too and is dropped in arbitration.
   reg [ISSUE_WIDTH*ENTRY_BITS-1:0] ar_entry_reg;
-  reg [ISSUE_WIDTH*THREAD_BITS-1:0] ar_thread_reg;
-  reg [ISSUE_WIDTH*ROB_BITS-1:0] ar_rob_reg;
   reg [ISSUE_WIDTH*OP_BITS-1:0] ar_opcode_reg;
   reg [ISSUE_WIDTH*CLASS_BITS-1:0] ar_class_reg;
   reg [ISSUE_WIDTH-1:0] ar_src0_valid_reg;
@@ -693,32 +688,32 @@ module pyr_sched #(
   reg [ISSUE_WIDTH*ISSUE_WIDTH-1:0] ar_older_reg;
   reg [COUNT_BITS-1:0] perf_selected_reg;
 
-  wire [ISSUE_WIDTH-1:0] ar_valid_next = sel_any & ~sel_removed;
-
   // Count the micro-ops entering arbitration
-  reg [COUNT_BITS-1:0] selected_count;
-
-  always @(*) begin
-    selected_count = {COUNT_BITS{1'b0}};
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      selected_count = selected_count + {{(COUNT_BITS - 1) {1'b0}}, ar_valid_next[p]};
+  function [COUNT_BITS-1:0] count_ones;
+    input [ISSUE_WIDTH-1:0] bits;
+    integer m;
+    begin
+      count_ones = {COUNT_BITS{1'b0}};
+      for (m = 0; m < ISSUE_WIDTH; m = m + 1) begin
+        count_ones = count_ones + {{(COUNT_BITS - 1) {1'b0}}, bits[m]};
+      end
     end
-  end
+  endfunction
 
   always @(posedge clk) begin
     if (rst) begin
       ar_valid_reg <= {ISSUE_WIDTH{1'b0}};
       perf_selected_reg <= {COUNT_BITS{1'b0}};
     end else begin
-      ar_valid_reg <= ar_valid_next;
-      perf_selected_reg <= selected_count;
+      ar_valid_reg <= sel_any;
+      perf_selected_reg <= count_ones(sel_any);
     end
   end
 
   always @(posedge clk) begin
     ar_entry_reg <= pick_entry;
-    ar_thread_reg <= pick_thread;
-    ar_rob_reg <= pick_rob;
+    ar_thread_reg <= sel_thread;
+    ar_rob_reg <= sel_rob;
     ar_opcode_reg <= pick_opcode;
     ar_class_reg <= pick_class;
     ar_src0_valid_reg <= pick_src0_valid;
@@ -726,11 +721,12 @@ module pyr_sched #(
     ar_src1_valid_reg <= pick_src1_valid;
     ar_src1_tag_reg <= pick_src1_tag;
     ar_dest_valid_reg <= pick_dest_valid;
-    ar_dest_tag_reg <= pick_dest_tag;
+    ar_dest_tag_reg <= sel_tag;
     ar_two_beat_reg <= pick_two_beat;
-    ar_spec_reg <= pick_spec;
+    ar_spec_reg <= sel_spec;
     ar_spec_self_reg <= pick_self;
     ar_older_reg <= group_older;
+    ar_due_reg <= sel_due;
   end
 
   assign ar_valid = ar_valid_reg;
@@ -752,43 +748,37 @@ module pyr_sched #(
   assign perf_selected = perf_selected_reg;
 
   // Set the scoreboard for short-latency producers leaving the read stage
-  reg [ISSUE_WIDTH-1:0] pass_set_bits;
-  reg [ISSUE_WIDTH*TAG_BITS-1:0] pass_tag_bits;
-  reg [CLASS_BITS-1:0] pass_class;
-  reg [ENTRY_BITS-1:0] pass_entry;
+  generate
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_pass
+      wire [ENTRY_BITS-1:0] entry = rd_entry[p*ENTRY_BITS+:ENTRY_BITS];
+      wire [CLASS_BITS-1:0] pass_class = entry_class[entry*CLASS_BITS+:CLASS_BITS];
 
-  always @(*) begin
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      pass_entry = rd_entry[p*ENTRY_BITS+:ENTRY_BITS];
-      pass_class = entry_class[pass_entry*CLASS_BITS+:CLASS_BITS];
-      pass_set_bits[p] = rd_pass[p] & entry_dest_valid[pass_entry]
-          & (pass_class != CLASS_LOAD) & ~late_set_of(pass_class);
-      pass_tag_bits[p*TAG_BITS+:TAG_BITS] = entry_dest_tag[pass_entry*TAG_BITS+:TAG_BITS];
+      assign pass_set[p] = rd_pass[p] & entry_dest_valid[entry] & (pass_class != CLASS_LOAD)
+          & ~late_set_of(pass_class);
+      assign pass_tag[p*TAG_BITS+:TAG_BITS] = entry_dest_tag[entry*TAG_BITS+:TAG_BITS];
     end
-  end
-
-  assign pass_set = pass_set_bits;
-  assign pass_tag = pass_tag_bits;
+  endgenerate
 
   // Decode kills and departures for the guard, counting a free entry as gone
-  reg [IQ_ENTRIES-1:0] entry_killed;
-  reg [IQ_ENTRIES-1:0] entry_leave;
+  wire [IQ_ENTRIES-1:0] entry_killed;
+  wire [IQ_ENTRIES-1:0] entry_leave;
 
-  always @(*) begin
-    entry_killed = {IQ_ENTRIES{1'b0}};
-    entry_leave  = entry_flush | ~entry_valid;
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      if (ar_kill[p]) begin
-        entry_killed[ar_entry_reg[p*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;
+  generate
+    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_leave
+      localparam [ENTRY_BITS-1:0] ENTRY = e;
+
+      wire [ISSUE_WIDTH-1:0] ar_here;
+      wire [ISSUE_WIDTH-1:0] rd_here;
+
+      for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port
+        assign ar_here[p] = (ar_entry_reg[p*ENTRY_BITS+:ENTRY_BITS] == ENTRY);
+        assign rd_here[p] = (rd_entry[p*ENTRY_BITS+:ENTRY_BITS] == ENTRY);
       end
-      if (rd_kill[p]) begin
-        entry_killed[rd_entry[p*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;
-      end
-      if (rd_pass[p]) begin
-        entry_leave[rd_entry[p*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;
-      end
+
+      assign entry_killed[e] = |(ar_kill & ar_here) | |(rd_kill & rd_here);
+      assign entry_leave[e] = entry_flush[e] | ~entry_valid[e] | |(rd_pass & rd_here);
     end
-  end
+  endgenerate
 
   pyr_sched_guard #(
       .THREADS(THREADS),

@@ -44,38 +44,47 @@ module pyr_sched_age #(
 
   `include "pyr_defs.vh"
 
-  // Slot of each entry written this cycle
-  reg [IQ_ENTRIES-1:0] written;
-  reg [IQ_ENTRIES*PORT_BITS-1:0] slot_of;
-  reg [IQ_ENTRIES*PORT_BITS-1:0] port_of;
-  reg [IQ_ENTRIES*THREAD_BITS-1:0] thread_of;
-  integer e;
-  integer k;
+  // Slot, port and thread of each entry, with this cycle's writes applied
+  wire [IQ_ENTRIES-1:0] written;
+  wire [IQ_ENTRIES*PORT_BITS-1:0] slot_of;
+  wire [IQ_ENTRIES*PORT_BITS-1:0] port_of;
+  wire [IQ_ENTRIES*THREAD_BITS-1:0] thread_of;
 
-  always @(*) begin
-    written   = {IQ_ENTRIES{1'b0}};
-    slot_of   = {IQ_ENTRIES * PORT_BITS{1'b0}};
-    port_of   = entry_port;
-    thread_of = entry_thread;
-    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin
-      for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-        if (disp_onehot[k*IQ_ENTRIES+e]) begin
-          written[e] = 1'b1;
-          slot_of[e*PORT_BITS+:PORT_BITS] = k[PORT_BITS-1:0];
-          port_of[e*PORT_BITS+:PORT_BITS] = disp_port[k*PORT_BITS+:PORT_BITS];
-          thread_of[e*THREAD_BITS+:THREAD_BITS] = disp_thread[k*THREAD_BITS+:THREAD_BITS];
-        end
+  genvar i;
+  genvar j;
+  genvar k;
+  generate
+    for (i = 0; i < IQ_ENTRIES; i = i + 1) begin : g_write
+      wire [ISSUE_WIDTH-1:0] by_slot;
+      wire [ISSUE_WIDTH*PORT_BITS-1:0] slot_field;
+      wire [ISSUE_WIDTH*PORT_BITS-1:0] port_field;
+      wire [ISSUE_WIDTH*THREAD_BITS-1:0] thread_field;
+
+      for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_slot
+        localparam [PORT_BITS-1:0] SLOT = k;
+
+        assign by_slot[k] = disp_onehot[k*IQ_ENTRIES+i];
+        assign slot_field[k*PORT_BITS+:PORT_BITS] = {PORT_BITS{by_slot[k]}} & SLOT;
+        assign port_field[k*PORT_BITS+:PORT_BITS] =
+            {PORT_BITS{by_slot[k]}} & disp_port[k*PORT_BITS+:PORT_BITS];
+        assign thread_field[k*THREAD_BITS+:THREAD_BITS] =
+            {THREAD_BITS{by_slot[k]}} & disp_thread[k*THREAD_BITS+:THREAD_BITS];
       end
+
+      assign written[i] = |by_slot;
+      assign slot_of[i*PORT_BITS+:PORT_BITS] = or_ports(slot_field);
+      assign port_of[i*PORT_BITS+:PORT_BITS] = written[i] ? or_ports(port_field)
+          : entry_port[i*PORT_BITS+:PORT_BITS];
+      assign thread_of[i*THREAD_BITS+:THREAD_BITS] = written[i] ? or_threads(thread_field)
+          : entry_thread[i*THREAD_BITS+:THREAD_BITS];
     end
-  end
+  endgenerate
 
   // Keep one bit per pair, for i below j: i is older, same port, same thread
   wire [IQ_ENTRIES*IQ_ENTRIES-1:0] older;
   wire [IQ_ENTRIES*IQ_ENTRIES-1:0] same_port;
   wire [IQ_ENTRIES*IQ_ENTRIES-1:0] same_thread;
 
-  genvar i;
-  genvar j;
   generate
     for (i = 0; i < IQ_ENTRIES; i = i + 1) begin : g_row
       assign older[i*IQ_ENTRIES+i] = 1'b0;
@@ -115,69 +124,61 @@ module pyr_sched_age #(
     end
   endgenerate
 
-  // Pick the oldest request of each port and oldest candidate of each thread
+  // Pick the oldest request of each port and oldest candidate of each thread.
+  // The masks come from registers, so a request passes one AND-OR only.
   generate
     for (j = 0; j < IQ_ENTRIES; j = j + 1) begin : g_pick
-      wire [IQ_ENTRIES-1:0] older_than_me;
+      wire [IQ_ENTRIES-1:0] port_column;
+      wire [IQ_ENTRIES-1:0] thread_column;
 
       for (i = 0; i < IQ_ENTRIES; i = i + 1) begin : g_bit
-        assign older_than_me[i] = older[i*IQ_ENTRIES+j];
+        assign port_column[i] = older[i*IQ_ENTRIES+j] & same_port[i*IQ_ENTRIES+j];
+        assign thread_column[i] = older[i*IQ_ENTRIES+j] & same_thread[i*IQ_ENTRIES+j];
       end
-
-      wire [IQ_ENTRIES-1:0] port_column = older_than_me & same_port_column(j);
-      wire [IQ_ENTRIES-1:0] thread_column = older_than_me & same_thread_column(j);
 
       assign grant[j] = request[j] & ~|(request & port_column);
       assign oldest_in_thread[j] = candidate[j] & ~|(candidate & thread_column);
     end
   endgenerate
 
-  // Column of a pair matrix
-  function [IQ_ENTRIES-1:0] same_port_column;
-    input integer column;
-    integer m;
-    begin
-      for (m = 0; m < IQ_ENTRIES; m = m + 1) begin
-        same_port_column[m] = same_port[m*IQ_ENTRIES+column];
-      end
-    end
-  endfunction
-
-  function [IQ_ENTRIES-1:0] same_thread_column;
-    input integer column;
-    integer m;
-    begin
-      for (m = 0; m < IQ_ENTRIES; m = m + 1) begin
-        same_thread_column[m] = same_thread[m*IQ_ENTRIES+column];
-      end
-    end
-  endfunction
-
   // Compare the selected entries of every pair of ports
-  reg [ISSUE_WIDTH*IQ_ENTRIES-1:0] older_than_selected;
-  reg [ISSUE_WIDTH*ISSUE_WIDTH-1:0] group_older_bits;
-  integer a;
-  integer b;
-  integer f;
+  wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] older_than_selected;
 
-  always @(*) begin
-    older_than_selected = {ISSUE_WIDTH * IQ_ENTRIES{1'b0}};
-    for (b = 0; b < ISSUE_WIDTH; b = b + 1) begin
-      for (e = 0; e < IQ_ENTRIES; e = e + 1) begin
-        for (f = 0; f < IQ_ENTRIES; f = f + 1) begin
-          older_than_selected[b*IQ_ENTRIES+e] = older_than_selected[b*IQ_ENTRIES+e]
-              | (port_grant[b*IQ_ENTRIES+f] & older[e*IQ_ENTRIES+f]);
-        end
+  generate
+    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_selected
+      for (i = 0; i < IQ_ENTRIES; i = i + 1) begin : g_entry
+        assign older_than_selected[k*IQ_ENTRIES+i] =
+            |(port_grant[k*IQ_ENTRIES+:IQ_ENTRIES] & older[i*IQ_ENTRIES+:IQ_ENTRIES]);
+      end
+
+      for (j = 0; j < ISSUE_WIDTH; j = j + 1) begin : g_other
+        assign group_older[j*ISSUE_WIDTH+k] =
+            |(port_grant[j*IQ_ENTRIES+:IQ_ENTRIES] & older_than_selected[k*IQ_ENTRIES+:IQ_ENTRIES]);
       end
     end
-    for (a = 0; a < ISSUE_WIDTH; a = a + 1) begin
-      for (b = 0; b < ISSUE_WIDTH; b = b + 1) begin
-        group_older_bits[a*ISSUE_WIDTH+b] =
-            |(port_grant[a*IQ_ENTRIES+:IQ_ENTRIES] & older_than_selected[b*IQ_ENTRIES+:IQ_ENTRIES]);
+  endgenerate
+
+  // OR the fields of all slots
+  function [PORT_BITS-1:0] or_ports;
+    input [ISSUE_WIDTH*PORT_BITS-1:0] fields;
+    integer f;
+    begin
+      or_ports = {PORT_BITS{1'b0}};
+      for (f = 0; f < ISSUE_WIDTH; f = f + 1) begin
+        or_ports = or_ports | fields[f*PORT_BITS+:PORT_BITS];
       end
     end
-  end
+  endfunction
 
-  assign group_older = group_older_bits;
+  function [THREAD_BITS-1:0] or_threads;
+    input [ISSUE_WIDTH*THREAD_BITS-1:0] fields;
+    integer f;
+    begin
+      or_threads = {THREAD_BITS{1'b0}};
+      for (f = 0; f < ISSUE_WIDTH; f = f + 1) begin
+        or_threads = or_threads | fields[f*THREAD_BITS+:THREAD_BITS];
+      end
+    end
+  endfunction
 
 endmodule
