@@ -67,9 +67,10 @@ Units
      - entry allocation, payload storage, per-thread occupancy and caps,
        registered dispatch ready, entry states
    * - ``pyr_sched``
-     - source ready bits and wake records, wakeup from the broadcast lanes,
-       readiness scoreboard and dispatch match, port binding, age matrix and
-       select, issue-group register, delayed broadcasts, progress guard
+     - port binding, request, select, issue-group register, progress guard;
+       source ready bits and wake records in ``pyr_sched_wake``, broadcast
+       lanes, delayed broadcasts, readiness scoreboard and dispatch match in
+       ``pyr_sched_bcast``, age matrix in ``pyr_sched_age``
    * - ``pyr_arb``
      - bank read demand after skip and sharing, read port assignment,
        write-slot reservation table and hold decision, fill buffer and fill
@@ -105,8 +106,9 @@ Vectors hold one field per issue port, port p at ``[p*F +: F]``. Operand slot
 k of bank b. Widths are the names of ``pyr_defs.vh``.
 
 Issue group (``pyr_sched`` to ``pyr_arb``, ``pyr_repair``, ``pyr_byp``)
-   The issue-group register, valid in the arbitration cycle. Flushes of the
-   select cycle are already applied.
+   The issue-group register, valid in the arbitration cycle. A micro-op that
+   the flush of its select cycle removes is still in it, and ``pyr_repair``
+   drops it with ``ar_flush``.
 
    .. list-table::
       :header-rows: 1
@@ -192,7 +194,8 @@ Repair (``pyr_repair`` to the others)
       * - ``ar_kill``, ``ar_flush``
         - W
         - the arbitration-stage micro-op is killed (following group or miss)
-          or removed by a flush; a removed one is never also killed
+          or removed by the flush of this cycle or of its select cycle; a
+          removed one is never also killed
       * - ``rd_kill``, ``rd_flush``
         - W
         - the same for the read stage (conflict or miss)
@@ -253,6 +256,38 @@ as to the queue.
 A load's speculation slot is its load port and the broadcast cycle modulo
 ``SPEC_DEPTH``. The resolution is applied three cycles after the broadcast, so
 the slot is free again before the next load of that port can take it.
+
+Select cycle
+------------
+
+Wakeup, request, select and the broadcast of the selected ALU micro-ops form
+one loop that must close in a cycle. It is built as follows.
+
+* A source is cleared by ANDing its registered wake record and speculation
+  bits with ``wake_withdraw`` and ``spec_miss``. No tag is compared again.
+* A request is the entry's registered state ANDed with both effective
+  sources. The port limits (a second read beat, a result cycle already taken
+  on a port with several classes) come from registers.
+* The age matrix keeps, per pair of entries, which is older and whether they
+  share a port and a thread. A grant is one AND-OR of the requests against a
+  registered column.
+* The selected micro-op's fields, its destination tag first, are read with an
+  AND-OR over the one-hot grant. Whether it broadcasts now is a bit held per
+  entry. The lane mux is steered by the registered pending broadcast, because
+  a held pending broadcast and a new ALU broadcast never meet on one port.
+* Each source takes its next state from exactly one of the dispatch match, its
+  held state, a lane wakeup or the late catch, selected one-hot.
+
+Wakeup, request and select do not look at the flush of their own cycle. A
+micro-op that this flush removes can be selected, enters the issue-group
+register and is dropped in arbitration, where it takes no read port or write
+slot, causes no kill and releases no entry. Its broadcast in the select cycle
+can wake only younger micro-ops of its own thread, which the same flush
+removes. In the next cycle ``pyr_sched`` compares its pending broadcasts, its
+recent broadcasts, its load records and the issue group with a registered copy
+of the flush. It removes the records and gives back the result cycle and the
+second read beat that a dropped micro-op held on its port, so the port can
+select again at once.
 
 Progress guard
 --------------

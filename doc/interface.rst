@@ -258,7 +258,7 @@ Ports
    * - ``perf_selected``
      - out
      - C
-     - micro-ops selected
+     - micro-ops selected, including those the flush of the same cycle removes
    * - ``perf_kill_read``
      - out
      - C
@@ -421,6 +421,10 @@ of that cycle, on every micro-op held in the block and on every fill held for a
 removed load. A removed micro-op never appears on an issue port after the flush
 cycle, is never written and never completes. A micro-op on its issue port in
 the flush cycle may be removed by it, and its result is then ignored.
+
+Select does not see the flush of its own cycle. It can pick a micro-op that
+this flush removes, which is counted in ``perf_selected`` and then dropped, so
+its port issues nothing in the issue cycle of that selection.
 
 After a flush the load unit must present no fill for a removed load. A fill
 presented in the flush cycle for a removed load is taken and dropped. The
