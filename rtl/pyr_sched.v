@@ -215,7 +215,7 @@ module pyr_sched #(
   assign disp_port = bound_port;
 
   // Decode the entries written this cycle and in the last cycle
-  reg [ISSUE_WIDTH*ENTRY_BITS-1:0] fresh_entry_reg;
+  reg  [ISSUE_WIDTH*ENTRY_BITS-1:0] fresh_entry_reg;
   wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] disp_onehot;
   wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] fresh_onehot;
 
@@ -752,9 +752,9 @@ module pyr_sched #(
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_pass
       wire [ENTRY_BITS-1:0] entry = rd_entry[p*ENTRY_BITS+:ENTRY_BITS];
       wire [CLASS_BITS-1:0] pass_class = entry_class[entry*CLASS_BITS+:CLASS_BITS];
+      wire late = late_set_of(pass_class);
 
-      assign pass_set[p] = rd_pass[p] & entry_dest_valid[entry] & (pass_class != CLASS_LOAD)
-          & ~late_set_of(pass_class);
+      assign pass_set[p] = rd_pass[p] & entry_dest_valid[entry] & (pass_class != CLASS_LOAD) & ~late;
       assign pass_tag[p*TAG_BITS+:TAG_BITS] = entry_dest_tag[entry*TAG_BITS+:TAG_BITS];
     end
   endgenerate
@@ -776,7 +776,7 @@ module pyr_sched #(
       end
 
       assign entry_killed[e] = |(ar_kill & ar_here) | |(rd_kill & rd_here);
-      assign entry_leave[e] = entry_flush[e] | ~entry_valid[e] | |(rd_pass & rd_here);
+      assign entry_leave[e]  = entry_flush[e] | ~entry_valid[e] | |(rd_pass & rd_here);
     end
   endgenerate
 

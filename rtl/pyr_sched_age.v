@@ -73,10 +73,13 @@ module pyr_sched_age #(
 
       assign written[i] = |by_slot;
       assign slot_of[i*PORT_BITS+:PORT_BITS] = or_ports(slot_field);
-      assign port_of[i*PORT_BITS+:PORT_BITS] = written[i] ? or_ports(port_field)
-          : entry_port[i*PORT_BITS+:PORT_BITS];
-      assign thread_of[i*THREAD_BITS+:THREAD_BITS] = written[i] ? or_threads(thread_field)
-          : entry_thread[i*THREAD_BITS+:THREAD_BITS];
+      wire [  PORT_BITS-1:0] new_port = or_ports(port_field);
+      wire [THREAD_BITS-1:0] new_thread = or_threads(thread_field);
+
+      assign port_of[i*PORT_BITS+:PORT_BITS] =
+          written[i] ? new_port : entry_port[i*PORT_BITS+:PORT_BITS];
+      assign thread_of[i*THREAD_BITS+:THREAD_BITS] =
+          written[i] ? new_thread : entry_thread[i*THREAD_BITS+:THREAD_BITS];
     end
   endgenerate
 
@@ -132,7 +135,7 @@ module pyr_sched_age #(
       wire [IQ_ENTRIES-1:0] thread_column;
 
       for (i = 0; i < IQ_ENTRIES; i = i + 1) begin : g_bit
-        assign port_column[i] = older[i*IQ_ENTRIES+j] & same_port[i*IQ_ENTRIES+j];
+        assign port_column[i]   = older[i*IQ_ENTRIES+j] & same_port[i*IQ_ENTRIES+j];
         assign thread_column[i] = older[i*IQ_ENTRIES+j] & same_thread[i*IQ_ENTRIES+j];
       end
 

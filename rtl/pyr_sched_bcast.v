@@ -341,12 +341,16 @@ module pyr_sched_bcast #(
       assign load_set[b] = |set_by;
       assign load_valid_next[b] = load_set[b]
           | (load_valid_reg[b] & ~load_removed[b] & ~spec_hit[b] & ~spec_miss[b]);
-      assign load_tag_next[b*TAG_BITS+:TAG_BITS] = load_set[b] ? or_tags(set_tag)
-          : load_tag_reg[b*TAG_BITS+:TAG_BITS];
-      assign load_thread_next[b*THREAD_BITS+:THREAD_BITS] = load_set[b] ? or_threads(set_thread)
-          : load_thread_reg[b*THREAD_BITS+:THREAD_BITS];
-      assign load_rob_next[b*ROB_BITS+:ROB_BITS] = load_set[b] ? or_robs(set_rob)
-          : load_rob_reg[b*ROB_BITS+:ROB_BITS];
+      wire [TAG_BITS-1:0] new_tag = or_tags(set_tag);
+      wire [THREAD_BITS-1:0] new_thread = or_threads(set_thread);
+      wire [ROB_BITS-1:0] new_rob = or_robs(set_rob);
+
+      assign load_tag_next[b*TAG_BITS+:TAG_BITS] =
+          load_set[b] ? new_tag : load_tag_reg[b*TAG_BITS+:TAG_BITS];
+      assign load_thread_next[b*THREAD_BITS+:THREAD_BITS] =
+          load_set[b] ? new_thread : load_thread_reg[b*THREAD_BITS+:THREAD_BITS];
+      assign load_rob_next[b*ROB_BITS+:ROB_BITS] =
+          load_set[b] ? new_rob : load_rob_reg[b*ROB_BITS+:ROB_BITS];
     end
   endgenerate
 
@@ -386,13 +390,13 @@ module pyr_sched_bcast #(
 
   always @(posedge clk) begin
     if (rst) begin
-      pend_valid_reg <= {PENDING{1'b0}};
+      pend_valid_reg   <= {PENDING{1'b0}};
       recent_valid_reg <= {RECENT{1'b0}};
-      load_valid_reg <= {SPEC_BITS{1'b0}};
+      load_valid_reg   <= {SPEC_BITS{1'b0}};
     end else begin
-      pend_valid_reg <= pend_valid_next;
+      pend_valid_reg   <= pend_valid_next;
       recent_valid_reg <= recent_valid_next;
-      load_valid_reg <= load_valid_next;
+      load_valid_reg   <= load_valid_next;
     end
   end
 
@@ -572,9 +576,12 @@ module pyr_sched_bcast #(
           end
         end
 
+        wire [SPEC_BITS-1:0] caught_bits = or_recent_spec(
+            {{(RECENT - LANES) * SPEC_BITS{1'b0}}, caught_spec}
+        );
+
         assign catch_valid[OPERAND] = wait_reg[OPERAND] & (|caught);
-        assign catch_spec[OPERAND*SPEC_BITS+:SPEC_BITS] =
-            or_recent_spec({{(RECENT - LANES) * SPEC_BITS{1'b0}}, caught_spec}) & ~spec_hit;
+        assign catch_spec[OPERAND*SPEC_BITS+:SPEC_BITS] = caught_bits & ~spec_hit;
         assign catch_lane[OPERAND*PORT_BITS+:PORT_BITS] = or_lanes(caught_lane);
         assign catch_age[OPERAND*WAKE_AGES+:WAKE_AGES] =
             (|caught[ISSUE_WIDTH-1:0]) ? CATCH_AGE : {WAKE_AGES{1'b0}};

@@ -163,33 +163,34 @@ module pyr_sched_wake #(
 
         wire ready_next = dispatched ? (|slot_match_ready) : (effective | woken | catch_any);
 
-        wire [SPEC_BITS-1:0] spec_next =
-            ({SPEC_BITS{use_match}} & or_spec({{SPEC_BITS{1'b0}}, slot_match_spec}))
-            | ({SPEC_BITS{use_hold}} & spec_reg & ~spec_hit)
-            | ({SPEC_BITS{use_wake}} & woken_spec)
-            | ({SPEC_BITS{use_catch}} & or_spec({{SPEC_BITS{1'b0}}, slot_catch_spec}));
+        wire [SPEC_BITS-1:0] entry_match_spec = or_spec({{SPEC_BITS{1'b0}}, slot_match_spec});
+        wire [SPEC_BITS-1:0] entry_catch_spec = or_spec({{SPEC_BITS{1'b0}}, slot_catch_spec});
+        wire [PORT_BITS-1:0] entry_match_lane = or_lane(slot_match_lane);
+        wire [PORT_BITS-1:0] entry_catch_lane = or_lane(slot_catch_lane);
+        wire [WAKE_AGES-1:0] entry_match_age = or_age(slot_match_age);
+        wire [WAKE_AGES-1:0] entry_catch_age = or_age(slot_catch_age);
 
-        wire [PORT_BITS-1:0] lane_next =
-            ({PORT_BITS{use_match}} & or_lane(slot_match_lane))
-            | ({PORT_BITS{use_hold}} & lane_reg)
-            | ({PORT_BITS{use_wake}} & woken_lane)
-            | ({PORT_BITS{use_catch}} & or_lane(slot_catch_lane));
+        wire [SPEC_BITS-1:0] spec_next = ({SPEC_BITS{use_match}} & entry_match_spec)
+            | ({SPEC_BITS{use_hold}} & spec_reg & ~spec_hit) | ({SPEC_BITS{use_wake}} & woken_spec)
+            | ({SPEC_BITS{use_catch}} & entry_catch_spec);
 
-        wire [WAKE_AGES-1:0] age_next =
-            ({WAKE_AGES{use_match}} & or_age(slot_match_age))
-            | ({WAKE_AGES{use_hold}} & (age_reg << 1))
-            | ({WAKE_AGES{use_wake}} & woken_age)
-            | ({WAKE_AGES{use_catch}} & or_age(slot_catch_age));
+        wire [PORT_BITS-1:0] lane_next = ({PORT_BITS{use_match}} & entry_match_lane)
+            | ({PORT_BITS{use_hold}} & lane_reg) | ({PORT_BITS{use_wake}} & woken_lane)
+            | ({PORT_BITS{use_catch}} & entry_catch_lane);
+
+        wire [WAKE_AGES-1:0] age_next = ({WAKE_AGES{use_match}} & entry_match_age)
+            | ({WAKE_AGES{use_hold}} & (age_reg << 1)) | ({WAKE_AGES{use_wake}} & woken_age)
+            | ({WAKE_AGES{use_catch}} & entry_catch_age);
 
         always @(posedge clk) begin
           if (rst) begin
             ready_reg <= 1'b0;
-            spec_reg <= {SPEC_BITS{1'b0}};
-            age_reg <= {WAKE_AGES{1'b0}};
+            spec_reg  <= {SPEC_BITS{1'b0}};
+            age_reg   <= {WAKE_AGES{1'b0}};
           end else begin
             ready_reg <= ready_next;
-            spec_reg <= spec_next;
-            age_reg <= age_next;
+            spec_reg  <= spec_next;
+            age_reg   <= age_next;
           end
         end
 
