@@ -271,12 +271,13 @@ one loop that must close in a cycle. It is built as follows.
 * The age matrix keeps, per pair of entries, which is older and whether they
   share a port and a thread. A grant is one AND-OR of the requests against a
   registered column.
-* The selected micro-op's fields, its destination tag first, are read with an
-  AND-OR over the one-hot grant. Whether it broadcasts now is a bit held per
-  entry. The lane mux is steered by the registered pending broadcast, because
-  a held pending broadcast and a new ALU broadcast never meet on one port.
-* Each source takes its next state from exactly one of the dispatch match, its
-  held state, a lane wakeup or the late catch, selected one-hot.
+* The selected micro-op's fields are read with an AND-OR over the one-hot
+  grant. Whether it broadcasts in its select cycle is decoded per entry
+  before select. The lane mux is steered by the registered pending
+  broadcast, because a held pending broadcast and a new ALU broadcast never
+  meet on one port.
+* Each source takes its next state from one of the dispatch match, its held
+  state, a lane wakeup or the late catch, selected one-hot.
 
 Wakeup, request and select do not look at the flush of their own cycle. A
 micro-op that this flush removes can be selected, enters the issue-group
