@@ -138,8 +138,24 @@ module pyr_repair #(
     end
   endfunction
 
-  // Compare both stages with the flush
+  // Keep the flush for the group selected in its cycle
+  reg last_flush_valid_reg;
+  reg [THREAD_BITS-1:0] last_flush_thread_reg;
+  reg [ROB_BITS-1:0] last_flush_rob_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      last_flush_valid_reg <= 1'b0;
+    end else begin
+      last_flush_valid_reg <= s_flush_valid;
+    end
+    last_flush_thread_reg <= s_flush_thread;
+    last_flush_rob_reg <= s_flush_rob;
+  end
+
+  // Compare both stages with the flush, and arbitration also with the last one
   wire [ISSUE_WIDTH-1:0] ar_flush_match;
+  wire [ISSUE_WIDTH-1:0] ar_flush_late;
   wire [ISSUE_WIDTH-1:0] rd_flush_match;
 
   pyr_flush #(
@@ -202,7 +218,37 @@ module pyr_repair #(
       .item_flush(rd_flush_match)
   );
 
-  assign ar_flush = ar_valid & ar_flush_match;
+  pyr_flush #(
+      .THREADS(THREADS),
+      .PREGS(PREGS),
+      .BANKS(BANKS),
+      .READ_PORTS(READ_PORTS),
+      .WRITE_PORTS(WRITE_PORTS),
+      .ISSUE_WIDTH(ISSUE_WIDTH),
+      .DATA_BITS(DATA_BITS),
+      .IQ_ENTRIES(IQ_ENTRIES),
+      .IQ_THREAD_CAP(IQ_THREAD_CAP),
+      .LAT_ALU(LAT_ALU),
+      .LAT_MUL(LAT_MUL),
+      .LAT_LOAD(LAT_LOAD),
+      .BYPASS_SKIP(BYPASS_SKIP),
+      .READ_SHARE(READ_SHARE),
+      .PORT_CLASSES(PORT_CLASSES),
+      .ROB_BITS(ROB_BITS),
+      .OP_BITS(OP_BITS),
+      .GUARD_KILLS(GUARD_KILLS),
+      .GUARD_WAIT(GUARD_WAIT),
+      .ITEMS(ISSUE_WIDTH)
+  ) u_ar_flush_late (
+      .flush_valid(last_flush_valid_reg),
+      .flush_thread(last_flush_thread_reg),
+      .flush_rob(last_flush_rob_reg),
+      .item_thread(ar_thread),
+      .item_rob(ar_rob),
+      .item_flush(ar_flush_late)
+  );
+
+  assign ar_flush = ar_valid & (ar_flush_match | ar_flush_late);
   assign rd_flush = rd_valid & rd_flush_match;
 
   // Kill conflicts, the following group and misses
