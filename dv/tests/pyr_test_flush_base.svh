@@ -73,23 +73,27 @@ class pyr_test_flush_base extends pyr_test_directed;
   local function void check_ready();
     int free = cfg.iq_entries - queue_held;
     if (env.rst_now || env.after_reset == 1) return;
-    if (free < 0 && overfull_reports++ < 4)
-      fail($sformatf("queue took %0d micro-ops into %0d entries", queue_held, cfg.iq_entries));
+    if (free < 0)
+      report_overfull($sformatf(
+                      "queue took %0d micro-ops into %0d entries", queue_held, cfg.iq_entries));
     for (int t = 0; t < cfg.threads; t++) begin
-      if (!env.ready[t]) continue;
-      if ((free < cfg.issue_width || thread_held[t] > cfg.iq_thread_cap - cfg.issue_width) &&
-          overfull_reports++ < 4)
-        fail($sformatf(
-             "s_disp_ready[%0d] high with %0d free entries and %0d held by the thread",
-             t,
-             free,
-             thread_held[t]
-             ));
+      if (env.ready[t] && !ready_allowed(t))
+        report_overfull($sformatf(
+                        "s_disp_ready[%0d] high with %0d free entries and %0d held by the thread",
+                        t,
+                        free,
+                        thread_held[t]
+                        ));
     end
   endfunction
 
-  // Ready a thread must show: W free entries and room under its cap
-  function bit ready_expected(int thread);
+  // Report the first few only, as one fault repeats every cycle
+  local function void report_overfull(string text);
+    if (overfull_reports++ < 4) fail(text);
+  endfunction
+
+  // Ready a thread may show: W free entries and room under its cap
+  function bit ready_allowed(int thread);
     return cfg.iq_entries - queue_held >= cfg.issue_width &&
         thread_held[thread] <= cfg.iq_thread_cap - cfg.issue_width;
   endfunction
@@ -102,7 +106,9 @@ class pyr_test_flush_base extends pyr_test_directed;
                 "%s: s_disp_ready[%0d] %s with %0d free entries and %0d held by the thread",
                 what,
                 thread,
-                choose(env.ready[thread], "high", "low"),
+                choose(
+                    env.ready[thread], "high", "low"
+                ),
                 cfg.iq_entries - queue_held,
                 thread_held[thread]
                 ));
@@ -197,7 +203,8 @@ class pyr_test_flush_base extends pyr_test_directed;
     select = now() + 1;
     wait_until(select + 3 + cfg.lat_load);
     foreach (group[i])
-      reached(group[i].issued && group[i].load_hit == 0, $sformatf("gate load %s", where(group[i])));
+      reached(group[i].issued && group[i].load_hit == 0, $sformatf("gate load %s", where(group[i])
+              ));
   endtask
 
   function pyr_uop blocked(int thread);

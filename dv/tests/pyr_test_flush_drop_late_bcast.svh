@@ -15,7 +15,10 @@ class pyr_test_flush_drop_late_bcast extends pyr_test_flush_base;
 
   function string offset_list();
     string text = "";
-    foreach (offsets[i]) text = {text, $sformatf("%sselect + %0d", choose(i > 0, ", ", ""), offsets[i])};
+    foreach (offsets[i]) begin
+      if (i > 0) text = {text, ", "};
+      text = {text, $sformatf("select + %0d", offsets[i])};
+    end
     return text;
   endfunction
 
@@ -35,14 +38,19 @@ class pyr_test_flush_drop_late_bcast extends pyr_test_flush_base;
     string label = $sformatf(
         "class %0d%s victim, broadcast at select + %0d, %s",
         cls,
-        choose(two_beat, " two-beat", ""),
+        choose(
+            two_beat, " two-beat", ""
+        ),
         bcast_offset(
             cls, two_beat
         ),
-        choose(flushed, "flushed at select", "not flushed")
+        choose(
+            flushed, "flushed at select", "not flushed"
+        )
     );
 
-    victim = two_beat ? make(0, cls, pair[0], pair[1]) : make(0, cls);
+    if (two_beat) victim = make(0, cls, pair[0], pair[1]);
+    else victim = make(0, cls);
     tag = victim.dest_tag;
     phase(label);
     dispatch({victim});
@@ -77,8 +85,8 @@ class pyr_test_flush_drop_late_bcast extends pyr_test_flush_base;
     expect_that(consumer.completed && consumer.issue_cycle >= producer.issue_cycle + cfg.lat_mul,
                 $sformatf("%s: consumer dispatched beside the producer: %s", label, where(consumer)
                 ));
-    expect_that(late.completed && late.issue_cycle >= producer.issue_cycle + cfg.lat_mul,
-                $sformatf("%s: consumer dispatched a cycle later: %s", label, where(late)));
+    expect_that(late.completed && late.issue_cycle >= producer.issue_cycle + cfg.lat_mul, $sformatf(
+                "%s: consumer dispatched a cycle later: %s", label, where(late)));
   endtask
 
   virtual task body();
