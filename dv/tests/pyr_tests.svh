@@ -23,6 +23,14 @@
 `include "pyr_test_two_beat_fill.svh"
 `include "pyr_test_two_beat_bypass.svh"
 `include "pyr_test_reset_first_cycle.svh"
+`include "pyr_test_flush_base.svh"
+`include "pyr_test_flush_drop_late_bcast.svh"
+`include "pyr_test_flush_drop_reuse_entry.svh"
+`include "pyr_test_flush_release_count.svh"
+`include "pyr_test_flush_drop_kill.svh"
+`include "pyr_test_flush_port_counts.svh"
+`include "pyr_test_flush_load_at_select.svh"
+`include "pyr_test_flush_perf_counts.svh"
 
 // Return the directed test of a name, or null for a name not listed here
 function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
@@ -113,6 +121,34 @@ function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
     end
     "reset_first_cycle": begin
       pyr_test_reset_first_cycle test = new(env);
+      return test;
+    end
+    "flush_drop_late_bcast": begin
+      pyr_test_flush_drop_late_bcast test = new(env);
+      return test;
+    end
+    "flush_drop_reuse_entry": begin
+      pyr_test_flush_drop_reuse_entry test = new(env);
+      return test;
+    end
+    "flush_release_count": begin
+      pyr_test_flush_release_count test = new(env);
+      return test;
+    end
+    "flush_drop_kill": begin
+      pyr_test_flush_drop_kill test = new(env);
+      return test;
+    end
+    "flush_port_counts": begin
+      pyr_test_flush_port_counts test = new(env);
+      return test;
+    end
+    "flush_load_at_select": begin
+      pyr_test_flush_load_at_select test = new(env);
+      return test;
+    end
+    "flush_perf_counts": begin
+      pyr_test_flush_perf_counts test = new(env);
       return test;
     end
     default: return null;
