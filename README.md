@@ -167,3 +167,6 @@ its reason.
   test list yet. No wrong value or hang has been seen with it.
 - Flushed slots of a dispatch group still count as lower slots in the port
   binding rank of that group.
+- The `flush_perf_counts` test fails. It expects `perf_selected` to count the
+  micro-ops that the flush of their select cycle removes, and the design leaves
+  them out.
