@@ -182,3 +182,6 @@ its reason.
   bound to a port other than the one with the fewest queued micro-ops. The
   `pyr_sched` unit tests `random amber` and `random_heavy basalt` (default)
   and `random_heavy dune` and `random ivy` (t1b4) fail on it.
+- The `flush_perf_counts` test fails. It expects `perf_selected` to count the
+  micro-ops that the flush of their select cycle removes, and the design leaves
+  them out.
