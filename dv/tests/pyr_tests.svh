@@ -141,6 +141,8 @@ function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
     end
     "guard_unsettled_source": begin
       pyr_test_guard_unsettled_source test = new(env);
+      return test;
+    end
     "flush_drop_late_bcast": begin
       pyr_test_flush_drop_late_bcast test = new(env);
       return test;
