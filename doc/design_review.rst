@@ -139,3 +139,69 @@ default build unless a build is named.
        taken during reset. The block keeps no record that could filter such a
        fill, so this is a rule of the interface.
      - ``reset_first_cycle``, ``reset_traffic``
+
+Flush timing change
+-------------------
+
+To take the flush off the wakeup-select loop, select no longer sees the flush
+of its own cycle, and a micro-op of the flushed thread selected in that cycle
+is dropped in arbitration one cycle later. Kills and withdrawals are to come
+from registered state only. The change was reviewed in the same way, from the
+requirements, the architecture and the change alone. Its rows say which fix is
+in the design and which is still open (open rows are in the known issues of
+the README).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 30 18
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A dropped micro-op has a broadcast due in the cycle after the flush (a
+       two-beat ALU micro-op, or a class of latency 2). Its tag is reused in
+       that cycle, and the late broadcast wakes the new consumer, which reads
+       the old value.
+     - data corruption
+     - The scheduler compares its pending broadcasts with a registered copy
+       of the flush and cancels those of dropped micro-ops.
+     - ``flush_drop_late_bcast`` (t1b4, t6b16)
+   * - A dropped micro-op that reaches the read stage is still killed there
+       by a miss while its freed entry holds a new micro-op, which then issues
+       twice.
+     - duplicated micro-op
+     - ``ar_flush`` drops the micro-op in arbitration, so it has no read
+       stage.
+     - ``flush_drop_reuse_entry``
+   * - Once releases stop looking at the flush, a read-stage micro-op that the
+       same cycle's flush removes is both freed and released, and the
+       occupancy counts drift until dispatch ready stays low.
+     - hang
+     - Open. Releases and kills still look at the flush of their own cycle,
+       so the case does not arise yet, and the flush path into the kill logic
+       stays (README known issues).
+     - ``flush_release_count``
+   * - A dropped micro-op in arbitration is killed there as following group or
+       by a miss, while its entry is reallocated.
+     - event count
+     - ``ar_flush`` takes the dropped micro-op out of the live group before
+       kills are decided.
+     - ``flush_drop_kill``
+   * - Per-port queued counts drift when a micro-op is both selected and
+       flushed, and binding stops using a port.
+     - throughput
+     - Flushed entries are credited to the port counts in the flush cycle.
+     - ``flush_port_counts`` (default, t1b4)
+   * - A load selected in the flush cycle holds a speculation slot that is
+       never freed.
+     - hang
+     - The slot is the load port and the broadcast cycle modulo four, so it
+       is taken again without being freed.
+     - ``flush_load_at_select``
+   * - Event counts include micro-ops selected in the flush cycle and dropped.
+     - event count
+     - The interface states that ``perf_selected`` includes micro-ops that
+       the flush of their select cycle removes, and the test checks every
+       count against its own bookkeeping.
+     - ``flush_perf_counts``

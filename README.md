@@ -35,21 +35,30 @@ Verilog-2005 and the testbench is class-based SystemVerilog for Verilator
 - 64-entry queue shared by up to eight threads, with per-thread caps and a
   registered per-thread dispatch ready.
 - Wakeup from eight result lanes and a fill lane, with speculative load-hit
-  wakeup and age-matrix oldest-first select onto typed issue ports.
+  wakeup and age-matrix oldest-first select onto typed issue ports. Each source
+  takes its next state from a one-hot choice of dispatch match, held state,
+  lane wakeup and late catch, and wakeup and select do not see the flush of
+  their own cycle.
 - Arbitration stage with bypass skip, read sharing, age-ordered bank port
   assignment, a write-slot reservation table with a one-cycle write hold, and a
   two-entry fill buffer.
 - Repair that kills the conflicting micro-ops and the following group, withdraws
   their wakeups in the same cycle and replays load misses by speculation bit.
-- Per-thread flush by ROB age, applied in one cycle across the pipeline.
-- Progress guard with a stated bound.
+- Per-thread flush by ROB age. It takes effect in its own cycle everywhere
+  except select, and a micro-op selected in the flush cycle is dropped in
+  arbitration in the next cycle.
+- A fill of a load without a destination (`s_fill_dest_valid` low) is neither
+  broadcast nor written and only completes.
+- Progress guard with a bound derived term by term in the interface
+  specification.
 - Parameters for 1 to 8 threads, 128 to 512 registers, 4 to 32 banks, 1 to 4
   read and 1 or 2 write ports per bank, issue width 2 to 8, and 32 or 64-bit
   data. An illegal combination stops elaboration.
 
 The ports, timing and rules are in [doc/interface.rst](doc/interface.rst), the
-pipeline and units in [doc/architecture.rst](doc/architecture.rst), and the
-design review in [doc/design_review.rst](doc/design_review.rst).
+pipeline and units in [doc/architecture.rst](doc/architecture.rst), the design
+review in [doc/design_review.rst](doc/design_review.rst), and synthesis and
+layout in [syn/README.rst](syn/README.rst).
 
 ## Using it
 
@@ -60,7 +69,9 @@ design review in [doc/design_review.rst](doc/design_review.rst).
 | `make test` | unit and top-level tests (`dv/run_tests.sh`), ending with `N passed, N failed` |
 | `make mutants` | one-line RTL faults from `dv/mutants/mutants.tsv`, each against its own test (outside CI) |
 | `make formal` | SymbiYosys proofs at the proof build (outside CI) |
-| `syn/synth.sh` | full default build through OpenROAD flow synthesis and slow-corner timing on ASAP7 (outside CI) |
+| `make synth` | full default build through OpenROAD flow synthesis and slow-corner timing (outside CI) |
+| `make synth UNIT=pyr_sched` | one unit alone at full default parameters, timed against the unit budgets of `syn/unit.sdc` (outside CI) |
+| `make pnr` | reduced-size layout through routing at both corners, with the gate-level checks (outside CI) |
 
 CI runs `bash .ci/run`, which checks the tools and runs `make lint`, then
 `make test` with `make elab` beside it. The test command is `make test`.
@@ -78,110 +89,116 @@ workload is four threads of independent ALU, multiply and load micro-ops in the
 5:1:2 ratio of the ports, every source drawn uniformly from registers holding
 committed values, 90% load hits, and destinations from a free list that
 rotates over the banks in dispatch order (or uniformly random destinations for
-comparison).
+comparison). Only the `throughput` test asserts the three targets.
 
 | Figure | Target | Rotating destinations | Random destinations |
 | --- | --- | --- | --- |
-| completed micro-ops per cycle | at least 7.0 | 7.672 | 7.639 |
-| bank-conflict kills (read, write and following group) | at most 4% of selected | 1.59% | 2.20% |
-| of which read, write, following group | | 0.19%, 0.00%, 1.40% | 0.21%, 0.06%, 1.93% |
-| gap to the unlimited-port model | within 3% | 1.00% (model 7.750) | 1.47% (model 7.753) |
+| completed micro-ops per cycle | at least 7.0 | 7.640 | 7.630 |
+| bank-conflict kills (read, write and following group) | at most 4% of selected | 1.66% | 2.23% |
+| of which read, write, following group | | 0.21%, 0.00%, 1.45% | 0.21%, 0.06%, 1.95% |
+| gap to the unlimited-port model | within 3% | 1.42% (model 7.750) | 1.59% (model 7.753) |
 
-A full `make test` run made just before the `pyr_sched` unit testbench was
-added (41 top-level tests over the seven builds and 28 unit tests, with the
-bound checkers in) ended `69 passed, 0 failed`. It took 37 minutes on a
-machine loaded by other jobs. Only the `throughput`
-test asserts the three targets. With random destinations the figures are
-reported for comparison and not asserted.
+A clean-clone `bash .ci/run` of this release, with an empty HOME on an
+8-core machine, ended with lint and elaboration clean on every build and
+`105 passed, 0 failed, 3 known` in `make test` (55 top-level tests over the
+seven builds, and the unit tests of `pyr_arb`, `pyr_sched` and the reference
+model), in 19 minutes. The three known failures are listed below.
 
-`make mutants` ran the 30 one-line faults of `dv/mutants/mutants.tsv` (these
-are deliberate test bugs, applied to copies only). The first run killed 24.
-Of the six survivors, two were killed by another test, two are shown
-equivalent in `dv/mutants/equivalent.tsv`, one is waived with its reason in
-`dv/mutants/waivers.tsv`, and the outcome of each is in
-`dv/mutants/results.tsv`. One more survivor (m08) also passed its second
-test and is a known issue.
+The reference model checks every operand delivered, every completion and,
+through a write monitor bound at the register file's write lanes, every write
+against the one producer it expects on that lane and cycle. Every result mixes
+in a per-dispatch serial number, so two producers never write equal values.
+
+Timing at 384 MHz (2,604 ps, slow corner, before placement):
+
+| Run | Cells | Worst setup slack | Note |
+| --- | --- | --- | --- |
+| full block with the earlier scheduler (`syn/synth.sh`, which `make synth` now runs) | 961,000 | -1,374 ps | wakeup-select loop from `s_flush_rob` into the source ready bits |
+| `make synth UNIT=pyr_sched`, this scheduler (age matrix 85,883, broadcast 51,443, wake 63,115) | 253,974 | -266 ps | dispatch port binding (`port_count`, `s_flush_rob` to `disp_port`) |
+| the same run, every path but the binding | | +213 ps | source ready bits (+237 ps) and speculation bits (+213 ps) from `wake_withdraw` |
+| `make synth UNIT=pyr_arb` | 28,590 | -208 ps | `ar_flush` (budgeted at 55% of the period) into the read-stage bank enables and conflict flags |
+| `make synth UNIT=pyr_repair` | 1,933 | -793 ps | `s_flush_rob` through the kill logic to `bcast_cancel` and `wake_withdraw` |
+
+The unit run takes the repair outputs (`wake_withdraw`, `spec_miss` and the
+kill vectors) as arriving at 25% of the period, which `pyr_repair` does not
+yet deliver. The full block has not been synthesized with this scheduler.
+`make elab` on the default build went from 858 s to 229 s with the per-entry
+generate blocks of the scheduler (both on a loaded machine).
+
+The first reduced-size layout (`make pnr`, 2 threads, 128 registers, 4 banks
+of 1R1W, 2-wide issue, 32-bit data, 8-entry queue, 40,299 cells after
+synthesis, scheduler before this release) reached global routing with a worst
+setup slack of -1.34 ps at the slow corner. Its detailed routing was stopped
+at 60% and has no result.
 
 `make formal` runs the SymbiYosys tasks of `formal/pyr.sby` at the proof build
-(2 banks, 8-entry queue, `ROB_BITS` 3), and all five passed in the last run
-(about 11 minutes). Bank read ports are proved by k-induction (depth 10). Write
-ports (depth 15), completion once and completion by X+L+2 (depth 11) and the
-guard span (depth 19) are bounded checks, and a bounded task proves nothing
-beyond its depth. A cover task reaches eight events by cycle 26. Five one-line
-faults applied to copies are each caught by their property
-(`formal/run_faults.sh`). Details are in `formal/README.rst`.
+(2 banks, 8-entry queue, `ROB_BITS` 3). In its last run, before this release,
+all five passed (about 11 minutes). Bank read ports are proved by k-induction
+(depth 10). Write ports (depth 15), completion once and completion by X+L+2
+(depth 11) and the guard span (depth 19) are bounded checks, and a bounded task
+proves nothing beyond its depth. It has not been run on this release.
 
-Full-size synthesis (`syn/synth.sh`) has not produced a netlist yet, so no
-cell count or slack is reported. See the known issues.
+`make mutants` ran the 30 one-line faults of `dv/mutants/mutants.tsv` (these
+are deliberate test bugs, applied to copies only) on an earlier design. The
+first run killed 24, and the outcome of each is in `dv/mutants/results.tsv`.
+The table has not been run on this release, and many of its lines changed
+with the scheduler.
 
 ## Known issues
 
 Each line is a missed target, an open fault or a feature not built yet, with
 its reason.
 
-- The CI run takes about half an hour instead of the ten minutes aimed for.
-  Verilator needs several minutes to compile each of the five 6- and 8-wide
-  builds, and Yosys takes up to 17 minutes to elaborate one of them, mostly on
-  the 512-tag scoreboard loop in `pyr_sched_bcast.v` and the 64 x 64 age
-  matrix loop in `pyr_sched_age.v`. Rewriting those loops as generate blocks
-  is the expected fix.
-- Full-size synthesis has not completed. The first attempt stopped at a
-  90-minute limit in ABC technology mapping (after `pyr_iq`), on a machine
-  heavily loaded by simulation, and the second was still in Yosys when this
-  release was cut. No cell count or slack at 384 MHz is known for the whole
-  block.
-- Timing of several paths is unconfirmed or estimated to fail. An isolated
-  pre-placement estimate of `pyr_arb` misses 2.604 ns by 299 ps on the read
-  port ranking. The parallel port binding at dispatch is untimed, and builds
-  in which one port carries two classes still bind through a chain across the
-  slots. The flush compare feeds the fill broadcast and the arbitration-stage
-  kill, and so the wakeup-select loop, in the same cycle.
-- `make pnr` and the gate-level run from X in Icarus have not been set up.
-- `make coverage` does not exist yet, and `make mutants` and `make formal` are
-  not part of CI, because one mutant needs its own Verilator build of several
-  minutes and the CI run is already past its aim.
-- A load without a destination that misses has its fill broadcast and written
-  under whatever tag the fill carries. The interface says that tag is ignored,
-  which the design does not yet do. The `fill_no_dest` test gives such fills
-  the tags of live registers and fails on it.
-- `perf_kill_miss` saturates when a miss kills more than 2^C - 1 micro-ops in
-  one cycle (C is `$clog2(ISSUE_WIDTH + 1)`). The `miss_kill_count` test kills
-  2W micro-ops in one cycle on the default and t2b8 builds and fails on it.
+- Full-size timing is not closed. The scheduler's wakeup-select loop meets
+  384 MHz alone with 213 ps of slack, short of the 10% margin aimed for, and
+  only if `pyr_repair` delivers its kill vectors and withdrawals at 25% of the
+  period. `pyr_repair` still derives them from the flush of the same cycle, so
+  the path from `s_flush_rob` through the kill logic into the source ready
+  bits remains in the block. The dispatch port binding misses by 266 ps in the
+  `pyr_sched` unit run, `pyr_arb` misses by 208 ps from `ar_flush` into its
+  read-stage registers, and `pyr_repair` by 793 ps from `s_flush_rob` into its
+  kill and withdrawal outputs. `pyr_iq` (-248 ps in the last full run), the
+  read stage, the write lane ranking and the fill path have not been timed
+  after their changes, and the whole block has not been synthesized with this
+  scheduler.
+- `make pnr` has not completed a layout. The only run, on the earlier
+  scheduler, reached global routing at -1.34 ps of setup slack and was
+  stopped in detailed routing. No hold slack, DRC count or gate-level result
+  exists for it.
+- `make coverage` does not exist, and `make formal` and `make mutants` are not
+  part of CI. Neither has been run on this release. The formal proofs are
+  bounded except for the bank read ports, and the progress bound lies beyond
+  every proof depth.
+- The mutant table still holds lines of the earlier scheduler, so rows whose
+  lines are gone have not been removed and replaced yet. Mutant m08 is killed
+  by `guard_unsettled_source default rowan`, but its row still names
+  `random t2b8 dune`, which it survives.
+- The CI run took 19 minutes on 8 cores instead of the ten minutes aimed for,
+  and its time on 2 cores has not been measured. Verilator needs several
+  minutes to build each of the five 6- and 8-wide models, and the test runner
+  builds two models at a time.
 - A hit or miss that the load unit fails to present for a live load is dropped
   without an error. The consumers of such a load keep its speculation bit, and
   a later load that misses in the same slot clears their source for good, so
   they hang. The `missing_resolution` test shows the hang and fails. The port
   checker reports a missing resolution as a protocol error in every other test.
-- The reference model checks writes through later readers and completions
-  only, so a write to a wrong tag that is never read goes unseen. Two
-  micro-ops without sources that share class, opcode, thread and ROB id write
-  equal values.
+- `perf_kill_miss` saturates when a miss kills more than 2^C - 1 micro-ops in
+  one cycle (C is `$clog2(ISSUE_WIDTH + 1)`). The `miss_kill_count` test kills
+  2W micro-ops in one cycle on the default and t2b8 builds and fails on it.
+- A review of the flush timing change found cases that the repair and queue
+  logic must still handle: a broadcast due in the cycle after the flush from a
+  dropped micro-op (a two-beat ALU micro-op or a latency-2 class), a release
+  of a read-stage micro-op that the same cycle's flush removes once kills and
+  releases stop looking at the flush, kills of dropped micro-ops, port counts,
+  the speculation slot of a dropped load, and event counts. The
+  `flush_drop_*`, `flush_release_count`, `flush_port_counts`,
+  `flush_load_at_select` and `flush_perf_counts` tests cover them and pass.
+  One case stays open, because kills and releases in `pyr_repair` still look
+  at the flush of their own cycle: once they stop (to take the flush path off
+  the loop), a read-stage micro-op that the same flush removes must not be
+  released as well (`doc/design_review.rst`, Flush timing change).
 - `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
-  each step, and no test comes near it. The longest wait that `make test`
-  measured was 73 cycles (`guard_flush default iris`). The bound relies on one
-  idle cycle between guards, which the `guard_turns` unit test checks, and it
-  is checked by the bound progress checker in simulation only.
-- Mutant m08 of `dv/mutants/mutants.tsv` is killed by the
-  `guard_unsettled_source default rowan` test, but its row still names
-  `random t2b8 dune`, which it survives.
-- Formal proofs are bounded except for the bank read ports. The progress
-  bound (174 cycles at the proof build) lies beyond every proof depth, so it is
-  checked only in simulation, and fill completions (first at cycle 22) are
-  beyond the completion proof's depth.
-- On the t1b4 build, where a port carries two classes, select sometimes
-  leaves a port idle for one cycle, one or two cycles after a flush, while a
-  ready micro-op waits on it. The `pyr_sched` unit testbench reports it with
-  the seeds `random ivy` and `random_heavy gneiss` of the t1b4 build. No wrong
-  value or hang has been seen with it.
-- Select in the flush cycle still leaves out the entries that flush removes,
-  while the `pyr_sched` unit testbench expects it to take the oldest ready
-  micro-op of each port among all waiting entries, removed ones included. The
-  random tests of that testbench fail on it.
-- The port binding rank of a dispatch group leaves out the slots of the
-  flushed thread that the flush keeps, so a later slot of the group can be
-  bound to a port other than the one with the fewest queued micro-ops. The
-  `pyr_sched` unit tests `random amber` and `random_heavy basalt` (default)
-  and `random_heavy dune` and `random ivy` (t1b4) fail on it.
-- The `flush_perf_counts` test fails. It expects `perf_selected` to count the
-  micro-ops that the flush of their select cycle removes, and the design leaves
-  them out.
+  each step, and no test comes near it. The longest wait measured was 73
+  cycles (`guard_flush default iris`, before this release). The bound relies on
+  one idle cycle between guards, which the `guard_turns` unit test checks, and
+  it is checked by the bound progress checker in simulation only.
