@@ -170,9 +170,9 @@ its reason.
   bounded except for the bank read ports, and the progress bound lies beyond
   every proof depth.
 - The mutant table still holds lines of the earlier scheduler, so rows whose
-  lines are gone have not been removed and replaced yet. Mutant m08 is killed
-  by `guard_unsettled_source default rowan`, but its row still names
-  `random t2b8 dune`, which it survives.
+  lines are gone (m08 among them) have not been marked removed and replaced by
+  new draws yet. On the earlier scheduler, m08 survived its listed test and was
+  killed by `guard_unsettled_source default rowan`.
 - The CI run took 19 minutes on 8 cores instead of the ten minutes aimed for,
   and its time on 2 cores has not been measured. Verilator needs several
   minutes to build each of the five 6- and 8-wide models, and the test runner
