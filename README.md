@@ -166,7 +166,8 @@ its reason.
   stopped in detailed routing. No hold slack, DRC count or gate-level result
   exists for it.
 - `make coverage` does not exist, and `make formal` and `make mutants` are not
-  part of CI. Neither has been run on this release. The formal proofs are
+  part of CI. Neither has been run on this release, and the proof harness
+  does not yet drive the new `s_fill_dest_valid` input. The formal proofs are
   bounded except for the bank read ports, and the progress bound lies beyond
   every proof depth.
 - The mutant table still holds lines of the earlier scheduler, so rows whose
