@@ -24,8 +24,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION ?= 45
-export PLACE_DENSITY ?= 0.55
+# Placement is spread out for the detailed router: at 45% utilization and
+# 0.55 density the first reduced layout still had 2,000 pin-access violations
+# after three router passes of over half an hour each.
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.45
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
