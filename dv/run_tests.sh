@@ -294,9 +294,10 @@ elif [ -f dv/unit/run_unit_tests.sh ]; then
   if [ -z "$summary" ]; then
     record "unit tests" fail "no summary line in $unit_log"
   else
-    read -r unit_passed _ unit_failed _ <<< "${summary//,/}"
+    read -r unit_passed _ unit_failed _ unit_known _ <<< "${summary//,/}"
     passed=$((passed + unit_passed))
     failed=$((failed + unit_failed))
+    known=$((known + ${unit_known:-0}))
     unit_code=$(cat "$out/logs/unit.code" 2> /dev/null || echo missing)
     if [ "$unit_code" != 0 ] && [ "$unit_failed" -eq 0 ]; then
       record "unit tests" fail "exit code $unit_code with no failure counted"

@@ -5,10 +5,12 @@ class pyr_load_op;
   int thread;
   int rob;
   int tag;
+  bit dest_valid;
   int port;
   bit hit;
   int delay;
   int ready_cycle;
+  bit silent;
   bit [63:0] data;
 endclass
 
@@ -17,6 +19,7 @@ class pyr_load_rule;
   int rob = -1;
   int count = 1;
   bit hit;
+  bit silent;
   int fill_delay = -1;
 endclass
 
@@ -32,6 +35,9 @@ class pyr_load_unit;
   pyr_load_op fills[$];
   pyr_load_op offered;
 
+  // Loads whose hit or miss was left off the port, for the test to handle
+  pyr_load_op silenced[$];
+
   int loads;
   int misses;
 
@@ -43,6 +49,7 @@ class pyr_load_unit;
   function void reset();
     resolutions.delete();
     fills.delete();
+    silenced.delete();
     offered = null;
   endfunction
 
@@ -57,17 +64,31 @@ class pyr_load_unit;
     rules.push_back(rule);
   endfunction
 
+  // Leave the hit or miss of coming loads off the port, and present their
+  // result as for a hit. This breaks the load unit's rule on purpose.
+  function void force_silent(int thread, int rob, int count);
+    pyr_load_rule rule = new();
+    rule.thread = thread;
+    rule.rob = rob;
+    rule.hit = 1;
+    rule.silent = 1;
+    rule.count = count;
+    rules.push_back(rule);
+  endfunction
+
   // Decide hit or miss and schedule the resolution
   function void issue(int cycle, int port, pyr_uop uop, int thread, int rob, int tag,
-                      bit [63:0] op0, bit [63:0] op1);
+                      bit dest_valid, bit [63:0] op0, bit [63:0] op1);
     pyr_load_op op = new();
     longint k;
+    int unsigned serial = (uop != null) ? uop.id : 0;
     op.uop = uop;
     op.thread = thread;
     op.rob = rob;
     op.tag = tag;
+    op.dest_valid = dest_valid;
     op.port = port;
-    op.data = pyr_load_value(op0, op1, cfg.data_bits);
+    op.data = pyr_load_value(op0, op1, serial, cfg.data_bits);
     op.hit = $urandom_range(99) < hit_percent;
     op.delay = $urandom_range(fill_delay_max);
 
@@ -76,6 +97,7 @@ class pyr_load_unit;
       if ((rules[i].thread < 0 || rules[i].thread == thread) &&
           (rules[i].rob < 0 || rules[i].rob == rob)) begin
         op.hit = rules[i].hit;
+        op.silent = rules[i].silent;
         if (rules[i].fill_delay >= 0) op.delay = rules[i].fill_delay;
         if (rules[i].count > 0 && --rules[i].count == 0) rules.delete(i);
         break;
@@ -102,6 +124,10 @@ class pyr_load_unit;
     if (!resolutions.exists(k)) return null;
     op = resolutions[k];
     resolutions.delete(k);
+    if (op.silent) begin
+      silenced.push_back(op);
+      return null;
+    end
     if (!op.hit && op.uop != null && !op.uop.removed) fills.push_back(op);
     return op;
   endfunction

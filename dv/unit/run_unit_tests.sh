@@ -7,12 +7,14 @@ if [[ ${1:-} == -h || ${1:-} == --help ]]; then
   echo "usage: dv/unit/run_unit_tests.sh [pattern]"
   echo "Runs the lines of dv/tests/cases/unit_tests.list that match the grep pattern,"
   echo "PYR_JOBS at a time (default nproc), or with the jobs of a calling make."
+  echo "A failing line listed in dv/tests/known_failures.txt as 'unit LINE REASON' counts as known."
   exit 0
 fi
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${PYR_UNIT_OUT:-$root/build/check/unit}
 list=$root/dv/tests/cases/unit_tests.list
+known_list=$root/dv/tests/known_failures.txt
 jobs=${PYR_JOBS:-$(nproc)}
 timeout_s=${PYR_UNIT_TIMEOUT:-900}
 pattern=${1:-.}
@@ -82,12 +84,15 @@ top_of() {
 run_unit() {
   local unit=$1 build=$2 test=$3 seed=$4 line="$1 $2 $3 $4"
   local dir=$out/$1-$2 log=$out/logs/$1-$2-$3-$4.log verdict=$out/logs/$1-$2-$3-$4.verdict
-  local start=$SECONDS status seconds pass_line reason
+  local start=$SECONDS status seconds pass_line reason reason_known
   if [[ ! -x "$dir/simv" ]]; then
     echo "FAIL $line (no build)"
     echo fail > "$verdict"
     return
   fi
+  reason_known=$(awk -v key="$line" '$1 == "unit" && $2 " " $3 " " $4 " " $5 == key {
+    $1 = $2 = $3 = $4 = $5 = ""; sub(/^ +/, ""); print ($0 == "" ? "no reason given" : $0); exit }' \
+    "$known_list" 2> /dev/null)
   timeout "$timeout_s" "$dir/simv" "+test=$test" "+seed=$seed" +verilator+rand+reset+2 \
     > "$log" 2>&1
   status=$?
@@ -97,7 +102,11 @@ run_unit() {
   if [[ $status -eq 0 ]] && grep -q "$pass_line" "$log" \
       && ! grep -q "%Error" "$log"; then
     echo "PASS $line (${seconds} s)"
+    [[ -n $reason_known ]] && echo "note: $line passes but is listed in $known_list"
     echo pass > "$verdict"
+  elif [[ -n $reason_known ]]; then
+    echo "KNOWN $line (${seconds} s): $reason_known"
+    echo known > "$verdict"
   else
     reason=$(grep -m1 -E "^ERROR|%Error|^FAIL" "$log" || true)
     [[ $status -eq 124 ]] && reason="timed out after $timeout_s s"
@@ -152,7 +161,7 @@ done
 for pair in "${pairs[@]}"; do
   rm -f "$out/$pair/simv"
 done
-export out timeout_s
+export out timeout_s known_list
 export -f build_unit build_options top_of run_unit
 make_jobs=(-j "$jobs")
 [[ " ${MAKEFLAGS:-} " == *jobserver* ]] && make_jobs=()
@@ -160,6 +169,7 @@ make -k -s --no-print-directory "${make_jobs[@]}" -f "$plan" all
 
 passed=0
 failed=0
+known=0
 for line in "${lines[@]}"; do
   read -r unit build test seed <<< "$line"
   verdict=$out/logs/$unit-$build-$test-$seed.verdict
@@ -168,10 +178,16 @@ for line in "${lines[@]}"; do
     failed=$((failed + 1))
   elif [[ $(cat "$verdict") == pass ]]; then
     passed=$((passed + 1))
+  elif [[ $(cat "$verdict") == known ]]; then
+    known=$((known + 1))
   else
     failed=$((failed + 1))
   fi
 done
 
-echo "$passed passed, $failed failed"
+if [[ $known -gt 0 ]]; then
+  echo "$passed passed, $failed failed, $known known"
+else
+  echo "$passed passed, $failed failed"
+fi
 [[ $failed -eq 0 && $passed -gt 0 ]]
