@@ -6,6 +6,11 @@ BUILDS := default t1b4 t2b8 t6b16 t8b32 noskip noshare
 
 BUILD_default :=
 
+# Builds that carry line, branch and user coverage under make coverage. The
+# default build covers the wide paths and the fill against two writes, and
+# t1b4 the two-beat reads, write kills and ports carrying two classes.
+COVERAGE_BUILDS := default t1b4
+
 # one thread, 4 banks of 1R1W, two ports carrying two classes each
 BUILD_t1b4 := -GTHREADS=1 -GPREGS=128 -GBANKS=4 -GREAD_PORTS=1 -GWRITE_PORTS=1 \
   -GISSUE_WIDTH=2 -GDATA_BITS=32 -GIQ_ENTRIES=16 -GIQ_THREAD_CAP=16 \

@@ -96,8 +96,17 @@ verilator_options=(--cc --exe --main --timing --assert --timescale 1ns/1ps
   --x-initial unique --x-assign unique --top-module pyr_tb_top +1364-2005ext+v
   --output-split 20000 -Irtl -Idv/env -Idv/tests -Idv/checkers)
 compile_options=(OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og)
+coverage_options=(--coverage-line --coverage-user)
+
+# Pick the builds that carry coverage, COVERAGE_BUILDS of builds.mk
+coverage_builds=""
 if [ "$coverage" -eq 1 ]; then
-  verilator_options+=(--coverage-line --coverage-user)
+  coverage_builds=$(printf 'print:\n\t@echo $(COVERAGE_BUILDS)\n' |
+    make -s --no-print-directory -f builds.mk -f - print)
+  if [ -z "$coverage_builds" ]; then
+    record "coverage builds" fail "COVERAGE_BUILDS is empty or missing in builds.mk"
+  fi
+  echo "tests: coverage on builds $coverage_builds"
   rm -rf "$out/coverage"
   mkdir -p "$out/coverage"
 fi
@@ -114,10 +123,14 @@ build_options() {
 # calling make
 build_one() {
   local build=$1 dir=$out/$1 start=$SECONDS options verilated
-  local sources verilator_options compile_options gopts
+  local sources verilator_options compile_options gopts coverage_options
   read -r -a sources <<< "$sources_text"
   read -r -a verilator_options <<< "$verilator_text"
   read -r -a compile_options <<< "$compile_text"
+  if [[ " $coverage_builds " == *" $build "* ]]; then
+    read -r -a coverage_options <<< "$coverage_text"
+    verilator_options+=("${coverage_options[@]}")
+  fi
   mkdir -p "$dir"
   rm -f "$dir/Vpyr_tb"
   if ! options=$(build_options "$build"); then
@@ -127,7 +140,7 @@ build_one() {
   fi
   mapfile -t gopts <<< "$options"
   [ -n "${gopts[0]:-}" ] || gopts=()
-  echo "build $build: start ${gopts[*]}"
+  echo "build $build: start ${gopts[*]}${coverage_options:+ with coverage}"
   if ! verilator "${verilator_options[@]}" "${gopts[@]}" "${sources[@]}" \
       --Mdir "$dir/obj" -o ../Vpyr_tb > "$dir/build.log" 2>&1; then
     echo "build $build: FAILED in verilator, see $dir/build.log"
@@ -148,7 +161,7 @@ run_one() {
   local name=$1 build=$2 seed=$3 cycles=$4 start=$SECONDS
   local label="$name $build $seed" base=$out/logs/${name}_${build}_${seed}
   local code reason status coverage_file=() known_text
-  if [ "$coverage" -eq 1 ]; then
+  if [[ " $coverage_builds " == *" $build "* ]]; then
     coverage_file=(+verilator+coverage+file+"$out/coverage/${name}_${build}_${seed}.dat")
     rm -f "$out/coverage/${name}_${build}_${seed}.dat"
   fi
@@ -248,10 +261,10 @@ rm -f "$out/logs/unit.log" "$out/logs/unit.code"
 for build in "${builds[@]}"; do
   rm -f "$out/$build/Vpyr_tb"
 done
-export out coverage test_timeout known_list
+export out coverage coverage_builds test_timeout known_list
 export -f build_one build_options run_one seed_hash
 export sources_text="${sources[*]}" verilator_text="${verilator_options[*]}" \
-  compile_text="${compile_options[*]}"
+  compile_text="${compile_options[*]}" coverage_text="${coverage_options[*]}"
 make_jobs=(-j "$jobs")
 if [[ " ${MAKEFLAGS:-} " == *jobserver* ]]; then
   make_jobs=()
