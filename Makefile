@@ -71,7 +71,8 @@ $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 	echo "elab $*: clean in $$((SECONDS - start)) s"
 
 # Tests run with the jobs of this make when it has -j, and on every core
-# otherwise. COVERAGE=1 builds the models with line, branch and user coverage.
+# otherwise. COVERAGE=1 builds the models of COVERAGE_BUILDS with line, branch
+# and user coverage.
 TEST_OUT := build/tests
 COVERAGE ?= 0
 
@@ -84,7 +85,8 @@ coverage:
 	  $(MAKE) --no-print-directory coverage-report && exit $$status
 
 coverage-report:
-	python3 dv/coverage/report.py --out $(TEST_OUT)/coverage-report $(TEST_OUT)/coverage/*.dat
+	python3 dv/coverage/report.py --builds "$(COVERAGE_BUILDS)" --out $(TEST_OUT)/coverage-report \
+	  $(TEST_OUT)/coverage/*.dat
 
 # Deliberate one-line RTL faults, each run against its own test
 MUTANT_JOBS ?= 2

@@ -4,6 +4,7 @@
 import argparse
 import os
 import re
+import shutil
 import subprocess
 import sys
 
@@ -74,6 +75,18 @@ def rtl_modules():
     return names
 
 
+# List the files of rtl/ that hold an always block, each of which must carry
+# points in an instrumented build
+def procedural_files():
+    files = []
+    for entry in sorted(os.listdir("rtl")):
+        if entry.endswith(".v"):
+            with open(os.path.join("rtl", entry)) as handle:
+                if re.search(r"^\s*always", handle.read(), re.M):
+                    files.append(os.path.join("rtl", entry))
+    return files
+
+
 # Read the records of a coverage data file as key dictionaries with counts
 def read_data(path):
     records = []
@@ -82,9 +95,10 @@ def read_data(path):
             if raw.startswith("#") or not raw.strip():
                 continue
             match = re.match(r"C '(.*)' (\d+)\s*$", raw)
-            if not match:
+            items = match.group(1).split("\x01")[1:] if match else []
+            if not items or not all("\x02" in item for item in items):
                 fail(f"{path}: unparsed line '{raw.strip()}'")
-            keys = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+            keys = dict(item.split("\x02", 1) for item in items)
             records.append((keys, int(match.group(2))))
     return records
 
@@ -99,7 +113,7 @@ def rtl_points(records):
         kind = keys.get("t")
         if kind not in ("line", "branch") or not keys.get("f", "").startswith("rtl/"):
             continue
-        module = re.sub(r"__pi\d+$", "", keys.get("page", "").split("/", 1)[-1])
+        module = keys.get("page", "").split("/", 1)[-1].split("__", 1)[0]
         if module not in modules:
             continue
         source = keys["f"]
@@ -133,6 +147,8 @@ def main():
     parser = argparse.ArgumentParser(description="Merge coverage data and check the limits")
     parser.add_argument("--out", required=True, help="folder for the merged data and report")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
+    parser.add_argument("--builds", default="",
+                        help="builds that must each have data, named in the data file names")
     parser.add_argument("data", nargs="+", help="coverage data files of the test runs")
     args = parser.parse_args()
 
@@ -140,6 +156,20 @@ def main():
     for path in args.data:
         if not os.path.isfile(path) or os.path.getsize(path) == 0:
             fail(f"coverage data {path} missing or empty")
+
+    # Check every data file line by line, because verilator_coverage passes
+    # some malformed lines on into the merged file
+    for path in args.data:
+        read_data(path)
+    if not shutil.which("verilator_coverage"):
+        fail("verilator_coverage not found on PATH")
+
+    # Count the data files of each build
+    runs = {}
+    for build in args.builds.split():
+        runs[build] = [path for path in args.data if f"_{build}_" in os.path.basename(path)]
+        if not runs[build]:
+            fail(f"no coverage data of build {build}")
 
     # Merge the runs and write the lcov file
     merged = os.path.join(args.out, "merged.dat")
@@ -158,6 +188,10 @@ def main():
     lines, branches = rtl_points(records)
     if not lines:
         fail(f"{merged} holds no line of rtl/")
+    covered_files = {source for source, _ in lines} | {key[0] for key in branches}
+    for source in procedural_files():
+        if source not in covered_files:
+            fail(f"{source} holds an always block but no coverage point, so it was not instrumented")
 
     # Count lines and branches per file, leaving out the exclusions
     report = []
@@ -181,6 +215,17 @@ def main():
             missed.append((source, number, kind))
 
     report.append("Line and branch coverage of rtl/")
+    for build, paths in runs.items():
+        report.append(f"build {build}: {len(paths)} runs")
+    report.append(f"files with points: {len(per_file)}, source lines with a line point:"
+                  f" {totals['line'][1]}, branch points: {totals['branch'][1]}")
+    silent = []
+    for entry in sorted(os.listdir("rtl")):
+        source = os.path.join("rtl", entry)
+        if entry.endswith((".v", ".vh")) and source not in per_file:
+            silent.append(source)
+    if silent:
+        report.append(f"files of rtl/ without a counted point: {' '.join(silent)}")
     report.append(f"{'file':32} {'lines':>15} {'branches':>15}")
     for source in sorted(per_file):
         entry = per_file[source]
