@@ -70,7 +70,7 @@ $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 	  check -assert"; \
 	echo "elab $*: clean in $$((SECONDS - start)) s"
 
-# Tests run with the jobs of this make when it has -j, and on every core
+# Tests run with the jobs of this make when it has -j, and two at a time
 # otherwise. COVERAGE=1 builds the models of COVERAGE_BUILDS with line, branch
 # and user coverage.
 TEST_OUT := build/tests

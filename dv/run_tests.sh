@@ -6,7 +6,7 @@ cd "$(dirname "$0")/.."
 
 out=build/tests
 filter=""
-jobs=${PYR_JOBS:-$(nproc)}
+jobs=${PYR_JOBS:-2}
 coverage=0
 unit=1
 test_timeout=600
@@ -122,8 +122,8 @@ build_options() {
 # Build one parameter set: verilate, then compile with the jobs of the
 # calling make
 build_one() {
-  local build=$1 dir=$out/$1 start=$SECONDS options verilated
-  local sources verilator_options compile_options gopts coverage_options
+  local build=$1 dir=$out/$1 start=$SECONDS options verilated TIMEFORMAT='%U %S'
+  local sources verilator_options compile_options gopts coverage_options cpu
   read -r -a sources <<< "$sources_text"
   read -r -a verilator_options <<< "$verilator_text"
   read -r -a compile_options <<< "$compile_text"
@@ -141,15 +141,19 @@ build_one() {
   mapfile -t gopts <<< "$options"
   [ -n "${gopts[0]:-}" ] || gopts=()
   echo "build $build: start ${gopts[*]}${coverage_options:+ with coverage}"
-  if ! verilator "${verilator_options[@]}" "${gopts[@]}" "${sources[@]}" \
-      --Mdir "$dir/obj" -o ../Vpyr_tb > "$dir/build.log" 2>&1; then
+  # Time both steps in processor seconds as well, for the CI estimates
+  if ! { time verilator "${verilator_options[@]}" "${gopts[@]}" "${sources[@]}" \
+      --Mdir "$dir/obj" -o ../Vpyr_tb > "$dir/build.log" 2>&1; } 2> "$dir/verilator.cpu"; then
     echo "build $build: FAILED in verilator, see $dir/build.log"
     return 1
   fi
   verilated=$((SECONDS - start))
-  if make -s --no-print-directory -C "$dir/obj" -f Vpyr_tb_top.mk "${compile_options[@]}" \
-      >> "$dir/build.log" 2>&1 && [ -x "$dir/Vpyr_tb" ]; then
-    echo "build $build: done in $((SECONDS - start)) s ($verilated s verilator)"
+  if { time make -s --no-print-directory -C "$dir/obj" -f Vpyr_tb_top.mk \
+      "${compile_options[@]}" >> "$dir/build.log" 2>&1; } 2> "$dir/compile.cpu" \
+      && [ -x "$dir/Vpyr_tb" ]; then
+    cpu=$(cat "$dir/verilator.cpu" "$dir/compile.cpu" | awk '{ cpu[NR] = $1 + $2 }
+      END { printf "%d processor s, %d in verilator", cpu[1] + cpu[2], cpu[1] }')
+    echo "build $build: done in $((SECONDS - start)) s ($verilated s verilator), $cpu"
   else
     echo "build $build: FAILED in the C++ compile, see $dir/build.log"
     return 1

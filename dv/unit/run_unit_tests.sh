@@ -6,7 +6,7 @@ set -uo pipefail
 if [[ ${1:-} == -h || ${1:-} == --help ]]; then
   echo "usage: dv/unit/run_unit_tests.sh [pattern]"
   echo "Runs the lines of dv/tests/cases/unit_tests.list that match the grep pattern,"
-  echo "PYR_JOBS at a time (default nproc), or with the jobs of a calling make."
+  echo "PYR_JOBS at a time (default 2), or with the jobs of a calling make."
   echo "A failing line listed in dv/tests/known_failures.txt as 'unit LINE REASON' counts as known."
   exit 0
 fi
@@ -15,7 +15,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 out=${PYR_UNIT_OUT:-$root/build/check/unit}
 list=$root/dv/tests/cases/unit_tests.list
 known_list=$root/dv/tests/known_failures.txt
-jobs=${PYR_JOBS:-$(nproc)}
+jobs=${PYR_JOBS:-2}
 timeout_s=${PYR_UNIT_TIMEOUT:-900}
 pattern=${1:-.}
 
