@@ -67,19 +67,96 @@ layout in [syn/README.rst](syn/README.rst).
 | `make lint` | Verilator `-Wall` and slang on every build of `builds.mk` and the proof build |
 | `make elab` | Yosys reads every build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests (`dv/run_tests.sh`), ending with `N passed, N failed` |
-| `make mutants` | one-line RTL faults from `dv/mutants/mutants.tsv`, each against its own test (outside CI) |
-| `make formal` | SymbiYosys proofs at the proof build (outside CI) |
+| `make coverage` | `make test` with line, branch and user coverage, then the coverage report |
+| `make mutants` | one-line RTL faults from `dv/mutants/mutants.tsv`, each against its own test |
+| `make formal` | SymbiYosys proofs at the proof build |
 | `make synth` | full default build through OpenROAD flow synthesis and slow-corner timing (outside CI) |
 | `make synth UNIT=pyr_sched` | one unit alone at full default parameters, timed against the unit budgets of `syn/unit.sdc` (outside CI) |
 | `make pnr` | reduced-size layout through routing at both corners, with the gate-level checks (outside CI) |
 
-CI runs `bash .ci/run`, which checks the tools and runs `make lint`, then
-`make test` with `make elab` beside it. The test command is `make test`.
-The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
+The test command is `make test`. The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
 (t1b4), two threads on 8 banks of 2R2W with a 4-wide issue (t2b8), six threads
 on 16 banks of 3R2W with long latencies (t6b16), eight threads on 32 banks of
 2R1W (t8b32), and the default without bypass skip (noskip) or without read
 sharing (noshare).
+
+## Continuous integration
+
+CI runs `bash .ci/run` on a clean clone. Run as root, it installs any missing
+Debian package it uses (make, g++, perl, python3, git, coreutils, gawk and
+ccache), and it stops at once if Verilator 5.052, slang, Yosys, SymbiYosys or
+the solvers are not on PATH, because the Debian packages of those are other
+versions or do not exist. It needs nothing in `HOME`. The six stages then run
+side by side and share one pool of jobs, `nproc` by default
+(`bash .ci/run --jobs 2` limits it to two).
+
+| Stage | Command | Summary line |
+| --- | --- | --- |
+| lint | `make lint` | `lint: all builds clean` |
+| elab | `make elab` | `elab: all builds clean` |
+| test | `make test COVERAGE=1` | `N passed, N failed` |
+| coverage | `make coverage-report`, after test | `coverage: PASS lines ..., branches ..., N of N cover points hit` |
+| formal | `make formal` | `N passed, N failed` |
+| mutants | `make mutants` | `N killed, N survived, N not run` |
+
+The test stage is `make test` with coverage collected on the way, so that the
+tests run once. Each stage writes `build/ci/STAGE.log`. A stage fails when it
+exits with an error, prints no summary line, or runs past its time limit
+(`CI_STAGE_TIMEOUT`, 7,200 s by default), and CI fails when any stage fails. At
+the end CI prints the wall and processor time and the summary line of every
+stage, an estimate of the time on two cores, and the tail of each failing log.
+Every Verilator model of the run is compiled through ccache, so a mutant build
+reuses the objects of its baseline build.
+
+`make test` verilates each build of `builds.mk` once, compiles it at `-Og` in
+split files, and starts the tests of a build as soon as that build is ready,
+so that builds, tests and unit testbenches run side by side. It uses the jobs
+of the calling make (`make -j8 test`) or, without `-j`, two jobs.
+`dv/run_tests.sh --jobs N` and `PYR_JOBS` set the number when you call the
+runners directly. A test listed in `dv/tests/known_failures.txt` that fails is
+counted as known and does not fail the run, and one that passes prints a note.
+Unit tests are listed there as `unit UNIT BUILD TEST SEED REASON`.
+
+## Coverage
+
+`make coverage` runs `make test COVERAGE=1` and then `make coverage-report`.
+Line, branch and user coverage are collected on the builds named in
+`COVERAGE_BUILDS` of `builds.mk` (default and t1b4), and the other builds run
+without it. The report merges the data of those runs with
+`verilator_coverage`, sums each line and branch of `rtl/` over both builds, and
+writes `build/tests/coverage-report/report.txt` and an lcov file
+(`merged.info`) that you can open with `genhtml`.
+
+Only points whose module is defined in `rtl/` are counted, so the testbench,
+the checkers and the cover module never enter the figures. Verilator counts a
+line once per statement block and a branch once per arm of an `if` or `case`,
+and continuous assignments carry no point. `pyr_top.v` therefore has no
+counted point, and the report lists it. A file of `rtl/` that holds an always
+block but no point fails the report, because its build was not instrumented.
+
+The report fails when fewer than 90% of the lines or of the branches are hit,
+when a cover point is never hit, when a build of `COVERAGE_BUILDS` has no data,
+when `verilator_coverage` is missing, or when a line of a data file cannot be
+parsed. Lines left out of the count are listed with their reasons in
+`dv/coverage/exclusions.tsv`, and the report prints every exclusion.
+
+The cover points of the test plan are covergroups in
+`dv/coverage/pyr_cover.sv`, bound to `pyr_top`. Read their counts in the
+report, because `get_coverage()` returns 0 under Verilator 5.052.
+
+| Cover point | Bins |
+| --- | --- |
+| `kill_cg` | kill cause (read, write, following group, load miss) crossed with the class of the micro-op |
+| `load_cg` | hit and miss on each load port |
+| `skip_cg` | bypass skip served by a result in the read or issue-port cycle, a hold register, or a fill in either cycle |
+| `flush_cg` | flush of a micro-op at dispatch, in the queue, arbitration, read stage or in flight |
+| `cap_cg` | each thread holding more than `IQ_THREAD_CAP` - W entries |
+| `queue_full`, `fill_buffer_full` | more than `IQ_ENTRIES` - W entries held, a fill offered to a full fill buffer |
+| `read_share`, `two_beat_read` | one bank read shared by two micro-ops, a two-beat read |
+| `fill_contention` | a fill and two fixed-latency writes for one bank in one cycle |
+| `write_hold`, `write_kill` | a write held one cycle, a write-slot kill |
+| `guard_entry`, `guard_exit` | the progress guard starts and ends |
+| `flush_with_kill` | a flush in the cycle of a kill in the flushed thread |
 
 ## Measured results
 
