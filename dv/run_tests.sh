@@ -123,7 +123,7 @@ build_options() {
 # calling make
 build_one() {
   local build=$1 dir=$out/$1 start=$SECONDS options verilated TIMEFORMAT='%U %S'
-  local sources verilator_options compile_options gopts coverage_options cpu
+  local sources verilator_options compile_options gopts coverage_options cpu lock=()
   read -r -a sources <<< "$sources_text"
   read -r -a verilator_options <<< "$verilator_text"
   read -r -a compile_options <<< "$compile_text"
@@ -141,8 +141,11 @@ build_one() {
   mapfile -t gopts <<< "$options"
   [ -n "${gopts[0]:-}" ] || gopts=()
   echo "build $build: start ${gopts[*]}${coverage_options:+ with coverage}"
-  # Time both steps in processor seconds as well, for the CI estimates
-  if ! { time verilator "${verilator_options[@]}" "${gopts[@]}" "${sources[@]}" \
+  # Verilate one model at a time on request, because a full-size model needs
+  # about 1 GB while Verilator runs. Both steps are timed in processor
+  # seconds as well, for the CI estimates.
+  [ "${PYR_ONE_VERILATOR:-0}" = 1 ] && lock=(flock "$out/verilator.lock")
+  if ! { time "${lock[@]}" verilator "${verilator_options[@]}" "${gopts[@]}" "${sources[@]}" \
       --Mdir "$dir/obj" -o ../Vpyr_tb > "$dir/build.log" 2>&1; } 2> "$dir/verilator.cpu"; then
     echo "build $build: FAILED in verilator, see $dir/build.log"
     return 1
