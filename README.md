@@ -113,7 +113,8 @@ split files, and starts the tests of a build as soon as that build is ready,
 so that builds, tests and unit testbenches run side by side. It uses the jobs
 of the calling make (`make -j8 test`) or, without `-j`, two jobs.
 `dv/run_tests.sh --jobs N` and `PYR_JOBS` set the number when you call the
-runners directly. A test listed in `dv/tests/known_failures.txt` that fails is
+runners directly. With `PYR_ONE_VERILATOR=1` only one model is verilated at a
+time, which you should set on a machine short of memory. A test listed in `dv/tests/known_failures.txt` that fails is
 counted as known and does not fail the run, and one that passes prints a note.
 Unit tests are listed there as `unit UNIT BUILD TEST SEED REASON`.
 
@@ -139,6 +140,13 @@ when a cover point is never hit, when a build of `COVERAGE_BUILDS` has no data,
 when `verilator_coverage` is missing, or when a line of a data file cannot be
 parsed. Lines left out of the count are listed with their reasons in
 `dv/coverage/exclusions.tsv`, and the report prints every exclusion.
+
+On this release `make coverage` counted 597 lines and 228 branches in 20
+files of `rtl/` over 35 default and 6 t1b4 runs, and hit every line, 226
+branches (99.1%) and all 51 cover points. A combinational always block runs in
+every cycle, so its line points are hit by any test, and the branch figure
+tells more. The two branches missed are in `pyr_byp.v` and
+`pyr_sched_guard.v`, and are listed in the report.
 
 The cover points of the test plan are covergroups in
 `dv/coverage/pyr_cover.sv`, bound to `pyr_top`. Read their counts in the
@@ -242,19 +250,27 @@ its reason.
   scheduler, reached global routing at -1.34 ps of setup slack and was
   stopped in detailed routing. No hold slack, DRC count or gate-level result
   exists for it.
-- `make coverage` does not exist, and `make formal` and `make mutants` are not
-  part of CI. Neither has been run on this release, and the proof harness
-  does not yet drive the new `s_fill_dest_valid` input. The formal proofs are
-  bounded except for the bank read ports, and the progress bound lies beyond
-  every proof depth.
+- Neither `make formal` nor `make mutants` has been run on this release, and
+  the proof harness does not yet drive the new `s_fill_dest_valid` input. The
+  formal proofs are bounded except for the bank read ports, and the progress
+  bound lies beyond every proof depth.
 - The mutant table still holds lines of the earlier scheduler, so rows whose
   lines are gone (m08 among them) have not been marked removed and replaced by
   new draws yet. On the earlier scheduler, m08 survived its listed test and was
   killed by `guard_unsettled_source default rowan`.
-- The CI run took 19 minutes on 8 cores instead of the ten minutes aimed for,
-  and its time on 2 cores has not been measured. Verilator needs several
-  minutes to build each of the five 6- and 8-wide models, and the test runner
-  builds two models at a time.
+- CI with all six stages aims at half an hour and has not been timed on an
+  idle machine. The last full `bash .ci/run --jobs 2`, before this release and
+  with coverage on all seven builds, took 5,176 s and 6,841 processor seconds
+  under a load of 12 to 23 on 8 cores, and two of its stages failed. On this
+  release, under a load of 11 to 29, `make lint` alone took 1,750 s and 405
+  processor seconds, and `make -j2 coverage` took 1,199 s and 1,429 processor
+  seconds with the top-level models' objects already in the compiler cache.
+  Elaboration, formal and mutants were not timed on this release. Verilator
+  itself spends 487 processor seconds on the seven top-level models (120 on
+  the default build with coverage), and a model's C++ compile without the
+  cache takes longer still (320 processor seconds for t1b4 with coverage).
+  From the processor seconds, two cores would need about an hour for the whole
+  run. This is an estimate, not a measurement.
 - A hit or miss that the load unit fails to present for a live load is dropped
   without an error. The consumers of such a load keep its speculation bit, and
   a later load that misses in the same slot clears their source for good, so
