@@ -49,7 +49,7 @@ port_budget in 0.50 0.02 {s_result_valid s_result_data}
 # Hit or miss is decided by the data cache tag compare in its own cycle. A
 # fill leaves the load unit's fill buffer register.
 port_budget in 0.50 0.02 {s_ldres_valid s_ldres_hit}
-port_budget in 0.30 0.02 {s_fill_valid s_fill_thread s_fill_rob s_fill_tag s_fill_data}
+port_budget in 0.30 0.02 {s_fill_valid s_fill_dest_valid s_fill_thread s_fill_rob s_fill_tag s_fill_data}
 
 # Flush from the ROB
 # The flush leaves the ROB's register and crosses the core.
