@@ -81,6 +81,7 @@ module pyr_gate_tb;
   wire s_fill_ready;
   reg [THREAD_BITS-1:0] s_fill_thread;
   reg [ROB_BITS-1:0] s_fill_rob;
+  reg s_fill_dest_valid;
   reg [TAG_BITS-1:0] s_fill_tag;
   reg [DATA_BITS-1:0] s_fill_data;
 
@@ -133,6 +134,7 @@ module pyr_gate_tb;
       .s_fill_ready(s_fill_ready),
       .s_fill_thread(s_fill_thread),
       .s_fill_rob(s_fill_rob),
+      .s_fill_dest_valid(s_fill_dest_valid),
       .s_fill_tag(s_fill_tag),
       .s_fill_data(s_fill_data),
       .s_flush_valid(s_flush_valid),
@@ -296,6 +298,7 @@ module pyr_gate_tb;
       s_fill_valid = 0;
       s_fill_thread = 0;
       s_fill_rob = 0;
+      s_fill_dest_valid = 0;
       s_fill_tag = 0;
       s_fill_data = 0;
       s_flush_valid = 0;
@@ -489,6 +492,7 @@ module pyr_gate_tb;
         s_fill_valid = 1;
         s_fill_thread = uop_thread[fill_uop];
         s_fill_rob = uop_rob[fill_uop];
+        s_fill_dest_valid = 1;
         s_fill_tag = uop_dest[fill_uop];
         s_fill_data = uop_value[fill_uop];
         fill_taken = 1;
