@@ -28,6 +28,7 @@ module pyr_gate_tb;
   localparam IDLE_CYCLES = 40;
   localparam TIMEOUT = 600;
   localparam UOPS = 13;
+  localparam ROB_WINDOW = 1 << (ROB_BITS - 1);
   localparam SLOTS = 16;
 
   // Count the load ports
@@ -451,6 +452,20 @@ module pyr_gate_tb;
     end
   endtask
 
+  // Count the micro-ops of a thread still in the block
+  function integer in_flight;
+    input integer thread;
+    integer i;
+    begin
+      in_flight = 0;
+      for (i = 0; i < UOPS; i = i + 1) begin
+        if (dispatched[i] && !removed[i] && !completed[i] && uop_thread[i] == thread) begin
+          in_flight = in_flight + 1;
+        end
+      end
+    end
+  endfunction
+
   // Drive the inputs of one cycle
   task drive_cycle;
     integer p;
@@ -499,8 +514,11 @@ module pyr_gate_tb;
       end
 
       // Dispatch the next micro-op in slot 0
+      // A thread never has more micro-ops in flight than its ROB ids without
+      // the wrap bit can number, which holds back thread 0 at ROB_BITS 3.
       if (next_uop < UOPS && (!uop_after_flush[next_uop] || flush_done)
-          && s_disp_ready[uop_thread[next_uop]]) begin
+          && s_disp_ready[uop_thread[next_uop]]
+          && in_flight(uop_thread[next_uop]) < ROB_WINDOW) begin
         i = next_uop;
         s_disp_valid[0] = 1;
         s_disp_thread[0+:THREAD_BITS] = uop_thread[i];
