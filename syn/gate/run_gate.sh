@@ -38,6 +38,19 @@ echo "gate: cell models $cells/*RVT*.v and empty.v, testbench $tb, ${options[*]}
 echo "gate: the bound checkers of dv/checkers/pyr_binds.sv are left out, because the netlist" \
   "has no internal signals for them"
 
+# Check that the testbench connects every port of the netlist
+# Icarus leaves an unconnected input floating without a warning.
+ports=$(sed -n '/^module pyr_top *(/,/);/p' "$netlist" | sed 's/^module pyr_top *(//; s/);.*//' | tr ',' '\n' |
+  tr -d ' ')
+[ -n "$ports" ] || { echo "gate: error: no module pyr_top in $netlist" >&2; exit 1; }
+for port in $ports; do
+  if ! grep -q "\.$port($port)" "$tb"; then
+    echo "gate: error: the testbench does not connect port $port" >&2
+    exit 1
+  fi
+done
+echo "gate: all $(echo "$ports" | wc -l) ports of pyr_top connected"
+
 # Compile
 # A port width mismatch only warns in Icarus, so any warning stops the run.
 if ! iverilog -g2005 -o "$out/gate.vvp" -s pyr_gate_tb "${options[@]}" "$tb" "$netlist" \
