@@ -10,6 +10,18 @@ class ReportError(Exception):
     pass
 
 
+def check_slack(value, period, what, path):
+    """Reject a slack too large to be real.
+
+    A slack printed from an unconstrained or misread path comes out near
+    infinity or in the wrong unit, so anything past ten clock periods is
+    taken as a misread line.
+    """
+    if abs(value) > 10 * period:
+        raise ReportError(f"{path}: {what} {value} ps is more than ten clock periods")
+    return value
+
+
 def read_lines(path):
     try:
         with open(path) as handle:
@@ -80,7 +92,7 @@ def parse_module_cells(lines, top, path):
     raise ReportError(f"{path}: no cell count for {top}")
 
 
-def parse_timing(path):
+def parse_timing(path, period):
     lines = read_lines(path)
     result = {"budgets": [], "paths": []}
     number = r"(-?\d+\.\d+)"
@@ -121,6 +133,9 @@ def parse_timing(path):
         raise ReportError(f"{path}: no timing paths")
     if len(result["paths"]) > 10:
         raise ReportError(f"{path}: more than ten paths")
+    check_slack(result["wns"], period, "worst slack", path)
+    for slack, _, end in result["paths"]:
+        check_slack(slack, period, f"slack at {end}", path)
     if abs(result["paths"][0][0] - result["wns"]) > 0.15:
         raise ReportError(f"{path}: worst path slack {result['paths'][0][0]} "
                           f"differs from worst slack {result['wns']}")
@@ -148,7 +163,7 @@ def main():
         cells = rows[0][0] if rows else parse_module_cells(stat, args.top, args.stat)
         if rows:
             units, top_own = unit_totals(rows, args.stat)
-        timing = parse_timing(args.timing)
+        timing = parse_timing(args.timing, args.period)
     except ReportError as error:
         print(f"synth: error: {error}", file=sys.stderr)
         return 1
