@@ -29,6 +29,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # after three router passes of over half an hour each.
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.45
+
+# Keep one free site on each side of every cell in detailed placement. Most
+# of those violations were M1 and M2 spacing and end-of-line keep-outs
+# between the pins of abutting cells.
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
+
+# Repair setup and hold to 10 ps of slack in clock tree synthesis and global
+# routing, because parasitics extracted from the routed wires can be worse
+# than the global route's estimate.
+export SETUP_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= 10
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
