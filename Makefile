@@ -36,7 +36,8 @@ help:
 	@echo "make formal   SymbiYosys proofs at the proof build"
 	@echo "make synth    OpenROAD flow synthesis and slow-corner timing of the block,"
 	@echo "              or of one unit with UNIT=module (NUM_CORES, default 2)"
-	@echo "make pnr      reduced-size layout through routing, gate-level checks (NUM_CORES)"
+	@echo "make pnr      reduced-size layout of the block through routing, gate-level checks,"
+	@echo "              or of one unit at default size with UNIT=module (NUM_CORES)"
 	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS)"
 	@echo "make elab-B   elaborate one build"
 
@@ -89,7 +90,8 @@ NUM_CORES ?= 2
 synth:
 	NUM_CORES=$(NUM_CORES) bash syn/synth.sh $(UNIT)
 
-# Reduced-size layout on ASAP7 through routing, with gate-level checks
+# Layout on ASAP7 through routing, of the reduced block with gate-level checks
+# or of one unit
 .PHONY: pnr
 pnr:
-	NUM_CORES=$(NUM_CORES) bash syn/pnr.sh
+	NUM_CORES=$(NUM_CORES) bash syn/pnr.sh $(UNIT)

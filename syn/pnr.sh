@@ -1,71 +1,104 @@
 #!/usr/bin/env bash
-# Reduced-size layout on ASAP7
+# Layout on ASAP7
 set -euo pipefail
 cd "$(dirname "$0")/.."
 
+if [ $# -gt 1 ]; then
+  echo "usage: syn/pnr.sh [UNIT]" >&2
+  exit 2
+fi
+unit=${1:-}
+top=${unit:-pyr_top}
 root=$PWD
-work=$root/build/pnr
 cores=${NUM_CORES:-2}
-variant=reduced
+period=$(sed -n 's/^set clk_period \([0-9]*\)$/\1/p' syn/constraint.sdc)
 
-# Reduced size
+# Reduced size of the block
 # The full build is far past the 40,000 cells the flow lays out in reasonable
-# time. The register file alone is about 20,500 cells at its smallest legal
-# size (128 registers of 32 bits in flops), so the rest of the block is cut
-# to its smallest legal size too. Port classes are given in decimal because
-# the flow's quoting breaks on an octal literal (43 is 6'o53).
+# time. The banks alone are about 21,000 cells at their smallest legal size
+# (128 registers of 32 bits in flops), so the rest of the block is cut to its
+# smallest legal size too. Two threads are kept for the flush and the
+# per-thread logic, and ROB_BITS stays at 3 for the gate-level program. Port
+# classes are given in decimal because the flow's quoting breaks on an octal
+# literal (35 is 6'o43).
 params="THREADS 2 PREGS 128 BANKS 4 READ_PORTS 1 WRITE_PORTS 1 ISSUE_WIDTH 2 DATA_BITS 32"
-params+=" IQ_ENTRIES 8 IQ_THREAD_CAP 8 PORT_CLASSES 43 ROB_BITS 4 OP_BITS 4 LAT_MUL 2 LAT_LOAD 3"
-params+=" GUARD_WAIT 16"
+params+=" IQ_ENTRIES 8 IQ_THREAD_CAP 8 PORT_CLASSES 35 ROB_BITS 3 OP_BITS 1 LAT_MUL 1 LAT_LOAD 3"
+params+=" GUARD_KILLS 1 GUARD_WAIT 16"
+variant=reduced
+sdc=$root/syn/constraint.sdc
+work=$root/build/pnr/pyr_top
 
-# Check the tools
+# Default size of one unit
+# A unit is laid out at the full default parameters. The flow takes one SDC
+# file, so the block constraints and the unit budgets are joined into one.
+if [ -n "$unit" ]; then
+  params=""
+  variant=base
+  work=$root/build/pnr/$unit
+  sdc=$work/$unit.sdc
+fi
+
+# Check the tools and the unit
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
 for tool in yosys openroad iverilog vvp python3; do
   command -v $tool >/dev/null || { echo "pnr: error: $tool is not on PATH" >&2; exit 1; }
 done
+[ -n "$period" ] || { echo "pnr: error: no clk_period in syn/constraint.sdc" >&2; exit 1; }
+if ! grep -q "^module $top\b" rtl/*.v; then
+  echo "pnr: error: no module $top in rtl/" >&2
+  exit 1
+fi
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" PYR_ROOT="$root"
-  DESIGN_NAME=pyr_top DESIGN_NICKNAME=pyr_top FLOW_VARIANT=$variant NUM_CORES="$cores"
-  VERILOG_TOP_PARAMS="$params")
+  DESIGN_NAME="$top" DESIGN_NICKNAME="$top" FLOW_VARIANT=$variant NUM_CORES="$cores"
+  VERILOG_TOP_PARAMS="$params" SDC_FILE="$sdc")
 corners=$("${flow[@]}" -s print-CORNERS 2>/dev/null | sed -n 's/^CORNERS: //p')
 [ -n "$corners" ] || { echo "pnr: error: no CORNERS in the flow configuration" >&2; exit 1; }
-results=$work/results/asap7/pyr_top/$variant
-reports=$work/reports/asap7/pyr_top/$variant
-logs=$work/logs/asap7/pyr_top/$variant
+results=$work/results/asap7/$top/$variant
+reports=$work/reports/asap7/$top/$variant
+logs=$work/logs/asap7/$top/$variant
 
 # Run one flow step and stop on its failure
 run_flow() {
   local step=$1
   shift
   local start=$SECONDS
-  echo "pnr: $step"
+  echo "pnr $top: $step"
   if ! (cd "$work" && TMPDIR=/tmp YOSYS_MAX_THREADS=$cores "${flow[@]}" "$@" > "$step.log" 2>&1); then
     tail -20 "$work/$step.log" >&2
-    echo "pnr: error: $step failed, see $work/$step.log" >&2
+    echo "pnr $top: error: $step failed, see $work/$step.log" >&2
     exit 1
   fi
-  echo "pnr: $step took $(( (SECONDS - start) / 60 )) min"
+  echo "pnr $top: $step took $(( (SECONDS - start) / 60 )) min"
 }
 
-echo "pnr: reduced build $params on $cores cores in $work"
+if [ -n "$unit" ]; then
+  echo "pnr $top: default parameters on $cores cores in $work"
+else
+  echo "pnr $top: reduced build $params on $cores cores in $work"
+fi
 rm -rf "$work"
 mkdir -p "$work"
+[ -n "$unit" ] && cat syn/constraint.sdc syn/unit.sdc > "$sdc"
 
 run_flow synth synth
 
-# Check the synthesized netlist at gate level
+# Check the synthesized netlist of the block at gate level
 gate_status=0
-bash syn/gate/run_gate.sh "$results/1_2_yosys.v" "$params" "$work/gate" || gate_status=$?
+if [ -z "$unit" ]; then
+  bash syn/gate/run_gate.sh "$results/1_2_yosys.v" "$params" "$work/gate" || gate_status=$?
+fi
 
 run_flow route route
 run_flow report run RUN_SCRIPT="$root/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=pyr_layout_report
 
 # Summarize
-python3 syn/pnr_summary.py --stat "$reports/synth_stat.txt" --layout "$reports/pyr_layout.txt" \
-  --drc "$reports/5_route_drc.rpt" --route-log "$logs/5_2_route.log" --corners $corners |
+python3 syn/pnr_summary.py --top "$top" --stat "$reports/synth_stat.txt" \
+  --layout "$reports/pyr_layout.txt" --drc "$reports/5_route_drc.rpt" \
+  --route-log "$logs/5_2_route.log" --corners $corners --period $period |
   tee "$work/summary.txt"
 
 if [ $gate_status -ne 0 ]; then
-  echo "pnr: error: the gate-level checks failed, see $work/gate" >&2
+  echo "pnr $top: error: the gate-level checks failed, see $work/gate" >&2
   exit 1
 fi
