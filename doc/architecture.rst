@@ -181,7 +181,11 @@ Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
         - the operand slot takes a bank read port this cycle, and which
 
 Repair (``pyr_repair`` to the others)
-   Computed in the cycle they apply, from registered inputs.
+   Computed in the cycle they apply. Only ``ar_flush`` and ``rd_flush`` look
+   at the flush of this cycle. The other signals come from registered state
+   through a few gates and ignore that flush, so a micro-op it removes can
+   also be killed or passed in the same cycle. The flush then wins in every
+   unit.
 
    .. list-table::
       :header-rows: 1
@@ -189,13 +193,18 @@ Repair (``pyr_repair`` to the others)
       * - Signal
         - Width
         - Meaning
-      * - ``ar_kill``, ``ar_flush``
+      * - ``ar_kill``
         - W
-        - the arbitration-stage micro-op is killed (following group or miss)
-          or removed by a flush; a removed one is never also killed
+        - the arbitration-stage micro-op is killed (following group or miss),
+          or was removed by the flush of its select cycle
+      * - ``ar_flush``
+        - W
+        - the arbitration-stage micro-op is removed by the flush of this cycle
+          or of its select cycle
       * - ``rd_kill``, ``rd_flush``
         - W
-        - the same for the read stage (conflict or miss)
+        - the same for the read stage (conflict or miss, and this cycle's
+          flush)
       * - ``rd_pass``
         - W
         - the read-stage micro-op leaves for its issue port; its entry is
@@ -252,7 +261,22 @@ as to the queue.
 
 A load's speculation slot is its load port and the broadcast cycle modulo
 ``SPEC_DEPTH``. The resolution is applied three cycles after the broadcast, so
-the slot is free again before the next load of that port can take it.
+the slot is free again before the next load of that port can take it. It is
+sampled a cycle earlier and applied from a register. A resolution of a load
+that the flush of the applying cycle removes still applies, because every
+micro-op it touches is removed by the same flush.
+
+Flushes in arbitration
+----------------------
+
+A micro-op of a flushed thread can meet the flush in arbitration in two ways.
+One selected in the flush cycle enters the issue-group register and is dropped
+in the next cycle, using a registered copy of the flush. ``pyr_repair`` sets
+both ``ar_flush`` and ``ar_kill`` for it, so it takes no read port or write
+slot and causes no kill. One that is already in arbitration when the flush
+arrives is removed in that cycle, but it still counts in that cycle's read
+port and write slot ranking, which keeps the flush compare off the ranking
+paths. Its write claim is not kept and it never enters the read stage.
 
 Progress guard
 --------------

@@ -400,6 +400,11 @@ completion lane. A load without a destination that misses still gets a fill,
 whose tag is ignored. A hit or miss presented for a load that the block has removed
 is ignored.
 
+A load whose resolution is missing (``s_ldres_valid[n]`` low at
+X + ``LAT_LOAD`` - 2) is taken as a hit. Its dependents are not killed, its
+speculation slot is freed, and its value is then expected on the result lane
+at X + ``LAT_LOAD``, so the load unit must not offer a fill for it.
+
 A fill is taken in a cycle where ``s_fill_valid`` and ``s_fill_ready`` are both
 high. The block takes at most one fill per cycle and keeps up to two, oldest
 first. The oldest held fill claims a write slot in the cycle after it is taken

@@ -101,8 +101,14 @@ module pyr_arb #(
 
   localparam SPEC_WIDTH = ISSUE_WIDTH * SPEC_BITS;
 
-  // Micro-ops still in the group
-  wire [ISSUE_WIDTH-1:0] live = ar_valid & ~ar_kill & ~ar_flush;
+  // Rank every micro-op that is not killed
+  //
+  // A micro-op removed by this cycle's flush still takes part in the port and
+  // slot ranking, which keeps the flush compare off the ranking paths. It
+  // neither enters the read stage nor keeps a write claim or a second-beat
+  // port. One removed by the flush of its select cycle arrives killed.
+  wire [ISSUE_WIDTH-1:0] ranked = ar_valid & ~ar_kill;
+  wire [ISSUE_WIDTH-1:0] live = ranked & ~ar_flush;
   wire [ISSUE_WIDTH-1:0] two_beat = (TWO_BEAT != 0) ? ar_two_beat : {ISSUE_WIDTH{1'b0}};
 
   // Read-stage registers
@@ -189,7 +195,7 @@ module pyr_arb #(
       .GUARD_KILLS(GUARD_KILLS),
       .GUARD_WAIT(GUARD_WAIT)
   ) u_read (
-      .live(live),
+      .live(ranked),
       .src0_valid(ar_src0_valid),
       .src0_tag(ar_src0_tag),
       .src1_valid(ar_src1_valid),
@@ -242,7 +248,8 @@ module pyr_arb #(
   ) u_write (
       .clk(clk),
       .rst(rst),
-      .live(live),
+      .live(ranked),
+      .flushed(ar_flush),
       .op_class(ar_class),
       .two_beat(two_beat),
       .dest_valid(ar_dest_valid),
@@ -306,7 +313,7 @@ module pyr_arb #(
     beat_lost_write = {BANKS{1'b0}};
     beat_dropped = {BANKS{1'b0}};
     for (u = 0; u < ISSUE_WIDTH; u = u + 1) begin
-      if (beat_read[u] && write_conflict[u]) begin
+      if (beat_read[u] && (write_conflict[u] || ar_flush[u])) begin
         beat_lost_write[ar_src1_tag[u*TAG_BITS+:BANK_BITS]] = 1'b1;
       end
       if (rd_valid_reg[u] && !rd_last_reg[u] && beat_read_reg[u] && !rd_conflict_read_reg[u]
@@ -359,8 +366,8 @@ module pyr_arb #(
     rd_hold_next = hold;
     rd_spec_next = ar_spec & ~{ISSUE_WIDTH{spec_hit}};
     rd_spec_self_next = ar_spec_self;
-    rd_conflict_read_next = read_conflict;
-    rd_conflict_write_next = write_conflict;
+    rd_conflict_read_next = read_conflict & live;
+    rd_conflict_write_next = write_conflict & live;
     rd_bank_read_en_next = bank_read_en;
     rd_bank_read_row_next = bank_read_row;
     rd_slot_read_next = slot_read;

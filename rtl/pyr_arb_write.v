@@ -24,6 +24,7 @@ module pyr_arb_write #(
     input wire clk,
     input wire rst,
     input wire [ISSUE_WIDTH-1:0] live,
+    input wire [ISSUE_WIDTH-1:0] flushed,
     input wire [ISSUE_WIDTH*2-1:0] op_class,
     input wire [ISSUE_WIDTH-1:0] two_beat,
     input wire [ISSUE_WIDTH-1:0] dest_valid,
@@ -67,6 +68,7 @@ module pyr_arb_write #(
   reg [CELLS*WRITE_COUNT_BITS-1:0] table_next;
   reg [ISSUE_WIDTH*CELLS-1:0] claim_reg;
   wire [ISSUE_WIDTH*CELLS-1:0] claim_next;
+  wire [ISSUE_WIDTH*CELLS-1:0] claim_kept;
   wire [ISSUE_WIDTH*CELLS-1:0] claim_shifted;
 
   wire [ISSUE_WIDTH-1:0] candidate = live & dest_valid;
@@ -176,9 +178,13 @@ module pyr_arb_write #(
             ({COLUMNS{bank[b] & direct_win[p]}} & column) |
             ({COLUMNS{bank[b] & held_win[p]}} & (column << 1));
 
+        // Leave out the claim of a micro-op the flush removes
+        assign claim_kept[(p*BANKS+b)*COLUMNS+:COLUMNS] =
+            claim_next[(p*BANKS+b)*COLUMNS+:COLUMNS] & {COLUMNS{~flushed[p]}};
+
         // Keep the claim in the frame of the next cycle
         assign claim_shifted[(p*BANKS+b)*COLUMNS+:COLUMNS] =
-            claim_next[(p*BANKS+b)*COLUMNS+:COLUMNS] >> 1;
+            claim_kept[(p*BANKS+b)*COLUMNS+:COLUMNS] >> 1;
       end
     end
   endgenerate
@@ -221,7 +227,7 @@ module pyr_arb_write #(
             if (undo[u] & claim_reg[(u*BANKS+bank)*COLUMNS+column+1]) begin
               removed = removed + SUM_ONE;
             end
-            if (claim_next[(u*BANKS+bank)*COLUMNS+column+1]) begin
+            if (claim_kept[(u*BANKS+bank)*COLUMNS+column+1]) begin
               added = added + SUM_ONE;
             end
           end

@@ -105,6 +105,20 @@ module pyr_repair #(
     end
   endfunction
 
+  // Class of a micro-op on a port, a constant when the port carries one class
+  function [CLASS_BITS-1:0] port_class;
+    input integer port;
+    input [CLASS_BITS-1:0] class_code;
+    begin
+      case (PORT_CLASSES[port*MASK_BITS+:MASK_BITS])
+        3'b001:  port_class = CLASS_ALU;
+        3'b010:  port_class = CLASS_MUL;
+        3'b100:  port_class = CLASS_LOAD;
+        default: port_class = class_code;
+      endcase
+    end
+  endfunction
+
   // Cycle after select in which a micro-op broadcasts
   function integer broadcast_cycle;
     input [CLASS_BITS-1:0] class_code;
@@ -138,8 +152,27 @@ module pyr_repair #(
     end
   endfunction
 
-  // Compare both stages with the flush
+  // Keep the flush for the group selected in its cycle
+  reg flush_valid_reg;
+  reg [THREAD_BITS-1:0] flush_thread_reg;
+  reg [ROB_BITS-1:0] flush_rob_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      flush_valid_reg <= 1'b0;
+    end else begin
+      flush_valid_reg <= s_flush_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    flush_thread_reg <= s_flush_thread;
+    flush_rob_reg <= s_flush_rob;
+  end
+
+  // Compare both stages with the flush, and arbitration also with the last one
   wire [ISSUE_WIDTH-1:0] ar_flush_match;
+  wire [ISSUE_WIDTH-1:0] ar_flush_late;
   wire [ISSUE_WIDTH-1:0] rd_flush_match;
 
   pyr_flush #(
@@ -193,6 +226,36 @@ module pyr_repair #(
       .GUARD_KILLS(GUARD_KILLS),
       .GUARD_WAIT(GUARD_WAIT),
       .ITEMS(ISSUE_WIDTH)
+  ) u_ar_flush_late (
+      .flush_valid(flush_valid_reg),
+      .flush_thread(flush_thread_reg),
+      .flush_rob(flush_rob_reg),
+      .item_thread(ar_thread),
+      .item_rob(ar_rob),
+      .item_flush(ar_flush_late)
+  );
+
+  pyr_flush #(
+      .THREADS(THREADS),
+      .PREGS(PREGS),
+      .BANKS(BANKS),
+      .READ_PORTS(READ_PORTS),
+      .WRITE_PORTS(WRITE_PORTS),
+      .ISSUE_WIDTH(ISSUE_WIDTH),
+      .DATA_BITS(DATA_BITS),
+      .IQ_ENTRIES(IQ_ENTRIES),
+      .IQ_THREAD_CAP(IQ_THREAD_CAP),
+      .LAT_ALU(LAT_ALU),
+      .LAT_MUL(LAT_MUL),
+      .LAT_LOAD(LAT_LOAD),
+      .BYPASS_SKIP(BYPASS_SKIP),
+      .READ_SHARE(READ_SHARE),
+      .PORT_CLASSES(PORT_CLASSES),
+      .ROB_BITS(ROB_BITS),
+      .OP_BITS(OP_BITS),
+      .GUARD_KILLS(GUARD_KILLS),
+      .GUARD_WAIT(GUARD_WAIT),
+      .ITEMS(ISSUE_WIDTH)
   ) u_rd_flush (
       .flush_valid(s_flush_valid),
       .flush_thread(s_flush_thread),
@@ -202,49 +265,62 @@ module pyr_repair #(
       .item_flush(rd_flush_match)
   );
 
-  assign ar_flush = ar_valid & ar_flush_match;
+  assign ar_flush = ar_valid & (ar_flush_match | ar_flush_late);
   assign rd_flush = rd_valid & rd_flush_match;
 
   // Kill conflicts, the following group and misses
+  //
+  // Kills and passes ignore the flush of their own cycle, to keep the top-level
+  // inputs off the paths into select. Every unit that takes them also takes
+  // the flush, and the flush wins.
+  reg [SPEC_BITS-1:0] spec_hit_reg;
+  reg [SPEC_BITS-1:0] spec_miss_reg;
+
+  // Conflict bits are only ever set for micro-ops in the read stage
   wire [ISSUE_WIDTH-1:0] rd_conflict = rd_conflict_read | rd_conflict_write;
-  wire [ISSUE_WIDTH-1:0] rd_live = rd_valid & ~rd_flush;
-  wire [ISSUE_WIDTH-1:0] ar_live = ar_valid & ~ar_flush;
-  wire any_conflict = |(rd_live & rd_conflict);
+  wire any_conflict = |rd_conflict;
   wire [ISSUE_WIDTH-1:0] rd_miss;
   wire [ISSUE_WIDTH-1:0] ar_miss;
 
   genvar i;
   generate
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_miss
-      assign rd_miss[i] = |(rd_spec[i*SPEC_BITS+:SPEC_BITS] & spec_miss);
-      assign ar_miss[i] = |(ar_spec[i*SPEC_BITS+:SPEC_BITS] & spec_miss);
+      assign rd_miss[i] = |(rd_spec[i*SPEC_BITS+:SPEC_BITS] & spec_miss_reg);
+      assign ar_miss[i] = |(ar_spec[i*SPEC_BITS+:SPEC_BITS] & spec_miss_reg);
     end
   endgenerate
 
-  assign rd_kill = rd_live & (rd_conflict | rd_miss);
-  assign ar_kill = ar_live & ({ISSUE_WIDTH{any_conflict}} | ar_miss);
-  assign rd_pass = rd_live & rd_last & ~rd_kill;
+  // A micro-op removed by the flush of its select cycle is also marked killed,
+  // so that it takes no part in arbitration. Its broadcasts are not withdrawn
+  // here, because every micro-op they woke is removed by the same flush.
+  wire [ISSUE_WIDTH-1:0] ar_repair = ar_valid & ({ISSUE_WIDTH{any_conflict}} | ar_miss);
+
+  assign rd_kill = rd_valid & (rd_conflict | rd_miss);
+  assign ar_kill = ar_repair | (ar_valid & ar_flush_late);
+  assign rd_pass = rd_valid & rd_last & ~rd_kill;
 
   // Withdraw or cancel the broadcasts of killed micro-ops
   generate
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_broadcast
-      wire [CLASS_BITS-1:0] ar_class_code = ar_class[i*CLASS_BITS+:CLASS_BITS];
-      wire [CLASS_BITS-1:0] rd_class_code = rd_class[i*CLASS_BITS+:CLASS_BITS];
-      wire ar_broadcast_killed = ar_kill[i] & ar_dest_valid[i];
+      wire [CLASS_BITS-1:0] ar_class_code = port_class(i, ar_class[i*CLASS_BITS+:CLASS_BITS]);
+      wire [CLASS_BITS-1:0] rd_class_code = port_class(i, rd_class[i*CLASS_BITS+:CLASS_BITS]);
+      wire ar_broadcast_killed = ar_repair[i] & ar_dest_valid[i];
       wire rd_broadcast_killed = rd_kill[i] & rd_dest_valid[i];
-      wire rd_second_beat = rd_two_beat[i] & rd_last[i];
+      wire ar_beats = (TWO_BEAT != 0) & ar_two_beat[i];
+      wire rd_beats = (TWO_BEAT != 0) & rd_two_beat[i];
+      wire rd_second_beat = rd_beats & rd_last[i];
 
       wire [WAKE_AGES-1:0] ar_withdraw = withdraw_mask(
-          broadcast_cycle(ar_class_code, ar_two_beat[i]) - SINCE_ARB
+          broadcast_cycle(ar_class_code, ar_beats) - SINCE_ARB
       );
       wire [WAKE_AGES-1:0] rd_withdraw = withdraw_mask(
-          broadcast_cycle(rd_class_code, rd_two_beat[i]) - SINCE_READ - (rd_second_beat ? 1 : 0)
+          broadcast_cycle(rd_class_code, rd_beats) - SINCE_READ - (rd_second_beat ? 1 : 0)
       );
       wire [CANCEL_SLOTS-1:0] ar_cancel = cancel_mask(
-          broadcast_cycle(ar_class_code, ar_two_beat[i]) - SINCE_ARB
+          broadcast_cycle(ar_class_code, ar_beats) - SINCE_ARB
       );
       wire [CANCEL_SLOTS-1:0] rd_cancel = cancel_mask(
-          broadcast_cycle(rd_class_code, rd_two_beat[i]) - SINCE_READ - (rd_second_beat ? 1 : 0)
+          broadcast_cycle(rd_class_code, rd_beats) - SINCE_READ - (rd_second_beat ? 1 : 0)
       );
 
       assign wake_withdraw[i*WAKE_AGES+:WAKE_AGES] =
@@ -257,6 +333,9 @@ module pyr_repair #(
   endgenerate
 
   // Track each load from its issue port to its resolution
+  wire [SPEC_BITS-1:0] resolve_hit;
+  wire [SPEC_BITS-1:0] resolve_miss;
+
   generate
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_load
       if (PORT_CLASSES[i*MASK_BITS+MASK_LOAD]) begin : g_port
@@ -267,13 +346,8 @@ module pyr_repair #(
         reg [LOAD_STAGES*SPEC_DEPTH-1:0] stage_slot_reg;
         reg [LOAD_STAGES*THREAD_BITS-1:0] stage_thread_reg;
         reg [LOAD_STAGES*ROB_BITS-1:0] stage_rob_reg;
-        reg resolve_valid_reg;
-        reg resolve_hit_reg;
-        reg [SPEC_DEPTH-1:0] resolve_slot_reg;
-        reg [THREAD_BITS-1:0] resolve_thread_reg;
-        reg [ROB_BITS-1:0] resolve_rob_reg;
 
-        wire [LOAD_STAGES:0] removed;
+        wire [LOAD_STAGES-1:0] removed;
 
         pyr_flush #(
             .THREADS(THREADS),
@@ -295,92 +369,98 @@ module pyr_repair #(
             .OP_BITS(OP_BITS),
             .GUARD_KILLS(GUARD_KILLS),
             .GUARD_WAIT(GUARD_WAIT),
-            .ITEMS(LOAD_STAGES + 1)
+            .ITEMS(LOAD_STAGES)
         ) u_load_flush (
             .flush_valid(s_flush_valid),
             .flush_thread(s_flush_thread),
             .flush_rob(s_flush_rob),
-            .item_thread({resolve_thread_reg, stage_thread_reg}),
-            .item_rob({resolve_rob_reg, stage_rob_reg}),
+            .item_thread(stage_thread_reg),
+            .item_rob(stage_rob_reg),
             .item_flush(removed)
         );
 
         // Shift the delay line, dropping flushed loads
-        wire enter = rd_pass[i] & (rd_class[i*CLASS_BITS+:CLASS_BITS] == CLASS_LOAD);
-        wire [LOAD_STAGES-1:0] stage_valid_next = {
-          stage_valid_reg[LAST-1:0] & ~removed[LAST-1:0], enter
-        };
-        wire [LOAD_STAGES*SPEC_DEPTH-1:0] stage_slot_next = {
+        wire enter = rd_pass[i] & ~rd_flush[i] & (rd_class[i*CLASS_BITS+:CLASS_BITS] == CLASS_LOAD);
+        wire [LOAD_STAGES-1:0] stage_valid_next;
+        wire [LOAD_STAGES*SPEC_DEPTH-1:0] stage_slot_next;
+        wire [LOAD_STAGES*THREAD_BITS-1:0] stage_thread_next;
+        wire [LOAD_STAGES*ROB_BITS-1:0] stage_rob_next;
+
+        assign stage_valid_next = {stage_valid_reg[LAST-1:0] & ~removed[LAST-1:0], enter};
+        assign stage_slot_next = {
           stage_slot_reg[LAST*SPEC_DEPTH-1:0],
           rd_spec_self[i*SPEC_BITS+LOAD_INDEX*SPEC_DEPTH+:SPEC_DEPTH]
         };
-        wire [LOAD_STAGES*THREAD_BITS-1:0] stage_thread_next = {
+        assign stage_thread_next = {
           stage_thread_reg[LAST*THREAD_BITS-1:0], rd_thread[i*THREAD_BITS+:THREAD_BITS]
         };
-        wire [LOAD_STAGES*ROB_BITS-1:0] stage_rob_next = {
-          stage_rob_reg[LAST*ROB_BITS-1:0], rd_rob[i*ROB_BITS+:ROB_BITS]
-        };
-
-        // Sample the hit or miss at the last stage
-        wire resolve_valid_next = stage_valid_reg[LAST] & ~removed[LAST] & s_ldres_valid[LOAD_INDEX];
-        wire resolve_hit_next = s_ldres_hit[LOAD_INDEX];
-        wire [SPEC_DEPTH-1:0] resolve_slot_next = stage_slot_reg[LAST*SPEC_DEPTH+:SPEC_DEPTH];
-        wire [THREAD_BITS-1:0] resolve_thread_next = stage_thread_reg[LAST*THREAD_BITS+:THREAD_BITS];
-        wire [ROB_BITS-1:0] resolve_rob_next = stage_rob_reg[LAST*ROB_BITS+:ROB_BITS];
+        assign stage_rob_next = {stage_rob_reg[LAST*ROB_BITS-1:0], rd_rob[i*ROB_BITS+:ROB_BITS]};
 
         always @(posedge clk) begin
           if (rst) begin
-            stage_valid_reg   <= {LOAD_STAGES{1'b0}};
-            resolve_valid_reg <= 1'b0;
+            stage_valid_reg <= {LOAD_STAGES{1'b0}};
           end else begin
-            stage_valid_reg   <= stage_valid_next;
-            resolve_valid_reg <= resolve_valid_next;
+            stage_valid_reg <= stage_valid_next;
           end
         end
 
         always @(posedge clk) begin
-          stage_slot_reg <= stage_slot_next;
+          stage_slot_reg   <= stage_slot_next;
           stage_thread_reg <= stage_thread_next;
-          stage_rob_reg <= stage_rob_next;
-          resolve_hit_reg <= resolve_hit_next;
-          resolve_slot_reg <= resolve_slot_next;
-          resolve_thread_reg <= resolve_thread_next;
-          resolve_rob_reg <= resolve_rob_next;
+          stage_rob_reg    <= stage_rob_next;
         end
 
-        // Apply the resolution unless the load was flushed
-        wire resolve_live = resolve_valid_reg & ~removed[LOAD_STAGES];
+        // Sample the hit or miss at the last stage. A load the load unit
+        // leaves unresolved is taken as a hit, so its slot is freed and it
+        // completes from its result lane.
+        wire resolve = stage_valid_reg[LAST] & ~removed[LAST];
+        wire hit = ~s_ldres_valid[LOAD_INDEX] | s_ldres_hit[LOAD_INDEX];
+        wire [SPEC_DEPTH-1:0] slot = stage_slot_reg[LAST*SPEC_DEPTH+:SPEC_DEPTH];
 
-        assign spec_hit[LOAD_INDEX*SPEC_DEPTH+:SPEC_DEPTH] =
-            {SPEC_DEPTH{resolve_live & resolve_hit_reg}} & resolve_slot_reg;
-        assign spec_miss[LOAD_INDEX*SPEC_DEPTH+:SPEC_DEPTH] =
-            {SPEC_DEPTH{resolve_live & ~resolve_hit_reg}} & resolve_slot_reg;
+        assign resolve_hit[LOAD_INDEX*SPEC_DEPTH+:SPEC_DEPTH] = {SPEC_DEPTH{resolve & hit}} & slot;
+        assign resolve_miss[LOAD_INDEX*SPEC_DEPTH+:SPEC_DEPTH] = {SPEC_DEPTH{resolve & ~hit}} & slot;
       end
     end
   endgenerate
 
-  // Count kills by their first cause
-  wire [ISSUE_WIDTH-1:0] kill_read = rd_kill & rd_conflict_read;
-  wire [ISSUE_WIDTH-1:0] kill_write = rd_kill & ~rd_conflict_read & rd_conflict_write;
-  wire [ISSUE_WIDTH-1:0] kill_group = ar_kill & {ISSUE_WIDTH{any_conflict}};
-  wire [ISSUE_WIDTH-1:0] kill_miss_read = rd_kill & ~rd_conflict;
-  wire [ISSUE_WIDTH-1:0] kill_miss_arb = ar_kill & ~{ISSUE_WIDTH{any_conflict}};
+  // Apply resolutions a cycle after they are sampled. One of a load that the
+  // flush of that cycle removes still applies, because every micro-op it
+  // touches is removed by the same flush.
+  always @(posedge clk) begin
+    if (rst) begin
+      spec_hit_reg  <= {SPEC_BITS{1'b0}};
+      spec_miss_reg <= {SPEC_BITS{1'b0}};
+    end else begin
+      spec_hit_reg  <= resolve_hit;
+      spec_miss_reg <= resolve_miss;
+    end
+  end
+
+  assign spec_hit  = spec_hit_reg;
+  assign spec_miss = spec_miss_reg;
+
+  // Count kills by their first cause, leaving out micro-ops the flush removes
+  wire [ISSUE_WIDTH-1:0] rd_killed = rd_kill & ~rd_flush;
+  wire [ISSUE_WIDTH-1:0] ar_killed = ar_kill & ~ar_flush;
+  wire [ISSUE_WIDTH-1:0] kill_read = rd_killed & rd_conflict_read;
+  wire [ISSUE_WIDTH-1:0] kill_write = rd_killed & ~rd_conflict_read & rd_conflict_write;
+  wire [ISSUE_WIDTH-1:0] kill_group = ar_killed & {ISSUE_WIDTH{any_conflict}};
+  wire [ISSUE_WIDTH-1:0] kill_miss_read = rd_killed & ~rd_conflict;
+  wire [ISSUE_WIDTH-1:0] kill_miss_arb = ar_killed & ~{ISSUE_WIDTH{any_conflict}};
 
   reg [COUNT_BITS-1:0] perf_kill_read_reg;
   reg [COUNT_BITS-1:0] perf_kill_write_reg;
   reg [COUNT_BITS-1:0] perf_kill_group_reg;
   reg [COUNT_BITS-1:0] perf_kill_miss_reg;
 
-  wire [COUNT_BITS-1:0] perf_kill_read_next = count_ones(kill_read);
-  wire [COUNT_BITS-1:0] perf_kill_write_next = count_ones(kill_write);
-  wire [COUNT_BITS-1:0] perf_kill_group_next = count_ones(kill_group);
-
   // A miss can kill both stages, up to twice the issue width, so the count
   // saturates rather than wrap.
-  wire [COUNT_BITS-1:0] miss_read_count = count_ones(kill_miss_read);
-  wire [COUNT_BITS-1:0] miss_arb_count = count_ones(kill_miss_arb);
-  wire [COUNT_BITS:0] miss_total = {1'b0, miss_read_count} + {1'b0, miss_arb_count};
-  wire [COUNT_BITS-1:0] perf_kill_miss_next =
+  wire [COUNT_BITS:0] miss_total = {1'b0, count_ones(
+      kill_miss_read
+  )} + {1'b0, count_ones(
+      kill_miss_arb
+  )};
+  wire [COUNT_BITS-1:0] miss_count =
       miss_total[COUNT_BITS] ? {COUNT_BITS{1'b1}} : miss_total[COUNT_BITS-1:0];
 
   always @(posedge clk) begin
@@ -390,10 +470,10 @@ module pyr_repair #(
       perf_kill_group_reg <= {COUNT_BITS{1'b0}};
       perf_kill_miss_reg  <= {COUNT_BITS{1'b0}};
     end else begin
-      perf_kill_read_reg  <= perf_kill_read_next;
-      perf_kill_write_reg <= perf_kill_write_next;
-      perf_kill_group_reg <= perf_kill_group_next;
-      perf_kill_miss_reg  <= perf_kill_miss_next;
+      perf_kill_read_reg  <= count_ones(kill_read);
+      perf_kill_write_reg <= count_ones(kill_write);
+      perf_kill_group_reg <= count_ones(kill_group);
+      perf_kill_miss_reg  <= miss_count;
     end
   end
 
