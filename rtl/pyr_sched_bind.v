@@ -32,21 +32,87 @@ module pyr_sched_bind #(
     input wire s_flush_valid,
     input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
+    // The count of a port that is alone in its class is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES+1)-1:0] port_count,
+    /* verilator lint_on UNUSEDSIGNAL */
     output wire [ISSUE_WIDTH*$clog2(ISSUE_WIDTH)-1:0] disp_port,
     output wire [ISSUE_WIDTH-1:0] disp_two_beat
 );
 
   `include "pyr_defs.vh"
 
-  integer k;
-  integer p;
-
   localparam MIXED_PORTS = pyr_mixed_ports(ISSUE_WIDTH);
+  localparam SORT_BITS = (ISSUE_WIDTH > 1) ? $clog2(ISSUE_WIDTH) : 1;
+  localparam SORT_WIDTH = 1 << SORT_BITS;
+  localparam DIFF_BITS = OCCUPANCY_BITS + 2;
+  localparam SUM_LEVELS = SORT_BITS + 1;
+
+  // Convolve two one-hot counts, dropping sums of W and more
+  function [ISSUE_WIDTH-1:0] add_onehot;
+    input [ISSUE_WIDTH-1:0] left;
+    input [ISSUE_WIDTH-1:0] right;
+    integer sum;
+    integer a;
+    begin
+      for (sum = 0; sum < ISSUE_WIDTH; sum = sum + 1) begin
+        add_onehot[sum] = 1'b0;
+        for (a = 0; a <= sum; a = a + 1) begin
+          add_onehot[sum] = add_onehot[sum] | (left[a] & right[sum-a]);
+        end
+      end
+    end
+  endfunction
+
+  // Count the set bits of a slot vector as a one-hot value
+  //
+  // A bitonic network of AND and OR gates sorts the bits, which gives the
+  // count as a thermometer code in log-squared depth.
+  function [ISSUE_WIDTH-1:0] count_onehot;
+    input [ISSUE_WIDTH-1:0] bits;
+    reg [SORT_WIDTH-1:0] sorted;
+    reg low;
+    reg high;
+    integer size;
+    integer stride;
+    integer i;
+    integer value;
+    begin
+      sorted = {SORT_WIDTH{1'b0}};
+      sorted[ISSUE_WIDTH-1:0] = bits;
+      for (size = 2; size <= SORT_WIDTH; size = size * 2) begin
+        for (stride = size / 2; stride > 0; stride = stride / 2) begin
+          for (i = 0; i < SORT_WIDTH; i = i + 1) begin
+            if ((i & stride) == 0) begin
+              low  = sorted[i] & sorted[i+stride];
+              high = sorted[i] | sorted[i+stride];
+              if ((i & size) == 0) begin
+                sorted[i] = low;
+                sorted[i+stride] = high;
+              end else begin
+                sorted[i] = high;
+                sorted[i+stride] = low;
+              end
+            end
+          end
+        end
+      end
+      for (value = 0; value < ISSUE_WIDTH; value = value + 1) begin
+        count_onehot[value] = ((value == 0) ? 1'b1 : sorted[SORT_WIDTH-value])
+            & ~sorted[SORT_WIDTH-1-value];
+      end
+    end
+  endfunction
 
   // Drop slots that this cycle's flush removes
   wire [ISSUE_WIDTH-1:0] slot_flush;
+
+  // The top slot is lower than no other slot, so its live and removed bits
+  // go unused
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ISSUE_WIDTH-1:0] slot_live = s_disp_valid & ~slot_flush;
+  wire [ISSUE_WIDTH-1:0] removed = s_disp_valid & slot_flush;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   pyr_flush #(
       .THREADS(THREADS),
@@ -79,145 +145,289 @@ module pyr_sched_bind #(
   );
 
   // Mark two-beat reads
-  reg [ISSUE_WIDTH-1:0] two_beat;
-
-  always @(*) begin
-    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-      two_beat[k] = (TWO_BEAT == 1) && s_disp_src0_valid[k] && s_disp_src1_valid[k]
-          && (s_disp_src0_tag[k*TAG_BITS+:TAG_BITS] != s_disp_src1_tag[k*TAG_BITS+:TAG_BITS])
-          && (s_disp_src0_tag[k*TAG_BITS+:BANK_BITS] == s_disp_src1_tag[k*TAG_BITS+:BANK_BITS]);
-    end
-  end
-
-  // Bind each slot to the least loaded port of its class
-  reg [ISSUE_WIDTH*PORT_BITS-1:0] bound_port;
+  genvar k;
+  genvar p;
+  genvar q;
+  genvar j;
+  genvar v;
+  genvar c;
+  genvar step;
 
   generate
+    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_two_beat
+      wire [TAG_BITS-1:0] tag0 = s_disp_src0_tag[k*TAG_BITS+:TAG_BITS];
+      wire [TAG_BITS-1:0] tag1 = s_disp_src1_tag[k*TAG_BITS+:TAG_BITS];
+
+      assign disp_two_beat[k] = (TWO_BEAT == 1) && s_disp_src0_valid[k] && s_disp_src1_valid[k]
+          && (tag0 != tag1) && (tag0[BANK_BITS-1:0] == tag1[BANK_BITS-1:0]);
+    end
+  endgenerate
+
+  // Bind each slot to the least loaded port of its class
+  generate
     if (MIXED_PORTS == 0) begin : g_bind_rank
-      localparam SUM_BITS = $clog2(ISSUE_WIDTH * ISSUE_WIDTH + 1);
-      localparam LEVEL_BITS = OCCUPANCY_BITS + 2;
-      localparam SPAN = 2 * ISSUE_WIDTH;
-      localparam [LEVEL_BITS-1:0] LEVEL_WIDTH = ISSUE_WIDTH[LEVEL_BITS-1:0];
-      localparam [LEVEL_BITS-1:0] LEVEL_SPAN = SPAN[LEVEL_BITS-1:0];
-      localparam [SUM_BITS-1:0] GAP_WIDTH = ISSUE_WIDTH[SUM_BITS-1:0];
-      localparam [SUM_BITS-1:0] GAP_SPAN = SPAN[SUM_BITS-1:0];
+      localparam CLASSES = 3;
 
-      // Compare each pair of ports of a class once. The gap is the count of
-      // port p less that of port q, plus one when q is the lower port, held
-      // as an offset of W and clamped to 0..2W.
-      reg [ISSUE_WIDTH*ISSUE_WIDTH*SUM_BITS-1:0] gap;
-      reg [LEVEL_BITS-1:0] level;
-      reg [LEVEL_BITS-1:0] other;
-      integer q;
+      // Find the port of every pick of a class
+      //
+      // Successive picks of one class walk the levels (count + j, port) in
+      // order. Pick r lands on port p at level count_p + j when the levels of
+      // the other ports of the class below it number r - j. Each other port q
+      // has clamp(gap + j, 0, W) of them, where the gap is count_p - count_q,
+      // plus one when q is the lower port. The sums are kept one-hot.
+      wire [ISSUE_WIDTH*ISSUE_WIDTH-1:0] pick;
 
-      always @(*) begin
-        gap = {ISSUE_WIDTH * ISSUE_WIDTH * SUM_BITS{1'b0}};
-        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-          for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin
-            level = {2'b00, port_count[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]} + LEVEL_WIDTH;
-            if (q < p) begin
-              level = level + 1'b1;
-            end
-            other = {2'b00, port_count[q*OCCUPANCY_BITS+:OCCUPANCY_BITS]};
-            if (level >= other + LEVEL_SPAN) begin
-              gap[(p*ISSUE_WIDTH+q)*SUM_BITS+:SUM_BITS] = GAP_SPAN;
-            end else if (level > other) begin
-              gap[(p*ISSUE_WIDTH+q)*SUM_BITS+:SUM_BITS] = level[SUM_BITS-1:0] - other[SUM_BITS-1:0];
-            end
-          end
-        end
-      end
+      for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port
+        wire [ISSUE_WIDTH*ISSUE_WIDTH-1:0] below;
 
-      // Find the port of every pick of a class. Successive picks of one class
-      // walk the levels (count + j, port) in order, so pick r lands on port p
-      // at level count_p + j when exactly r levels of the other ports of the
-      // class lie below it.
-      reg [ISSUE_WIDTH*ISSUE_WIDTH-1:0] pick_port;
-      reg [SUM_BITS-1:0] below;
-      reg [SUM_BITS-1:0] reach;
-      integer j;
-      integer r;
+        for (j = 0; j < ISSUE_WIDTH; j = j + 1) begin : g_level
+          wire [ISSUE_WIDTH*ISSUE_WIDTH-1:0] term;
 
-      always @(*) begin
-        pick_port = {ISSUE_WIDTH * ISSUE_WIDTH{1'b0}};
-        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-          for (j = 0; j < ISSUE_WIDTH; j = j + 1) begin
-            below = j[SUM_BITS-1:0];
-            for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin
-              if (q != p && PORT_CLASSES[q*MASK_BITS+:MASK_BITS]
-                  == PORT_CLASSES[p*MASK_BITS+:MASK_BITS]) begin
-                reach = gap[(p*ISSUE_WIDTH+q)*SUM_BITS+:SUM_BITS] + j[SUM_BITS-1:0];
-                if (reach >= GAP_SPAN) begin
-                  below = below + GAP_WIDTH;
-                end else if (reach > GAP_WIDTH) begin
-                  below = below + reach - GAP_WIDTH;
+          for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin : g_other
+            if (q != p && PORT_CLASSES[q*MASK_BITS+:MASK_BITS]
+                == PORT_CLASSES[p*MASK_BITS+:MASK_BITS]) begin : g_same
+              wire [OCCUPANCY_BITS-1:0] count = port_count[p*OCCUPANCY_BITS+:OCCUPANCY_BITS];
+              wire [OCCUPANCY_BITS-1:0] other = port_count[q*OCCUPANCY_BITS+:OCCUPANCY_BITS];
+              wire signed [DIFF_BITS-1:0] gap = $signed(
+                  {2'b00, count}
+              ) - $signed(
+                  {2'b00, other}
+              ) + ((q < p) ? 1 : 0);
+              for (v = 0; v < ISSUE_WIDTH; v = v + 1) begin : g_value
+                if (v == 0) begin : g_none
+                  assign term[q*ISSUE_WIDTH+v] = (gap <= -j);
+                end else begin : g_some
+                  assign term[q*ISSUE_WIDTH+v] = (gap == v - j);
                 end
               end
+            end else begin : g_none
+              assign term[q*ISSUE_WIDTH+:ISSUE_WIDTH] = {{(ISSUE_WIDTH - 1) {1'b0}}, 1'b1};
             end
-            for (r = 0; r < ISSUE_WIDTH; r = r + 1) begin
-              if (below == r[SUM_BITS-1:0]) begin
-                pick_port[p*ISSUE_WIDTH+r] = 1'b1;
+          end
+
+          // Add the terms in a tree, each level halving their number
+          for (step = 0; step < SUM_LEVELS; step = step + 1) begin : g_sum
+            localparam NODES = (ISSUE_WIDTH + (1 << step) - 1) >> step;
+            localparam PREVIOUS_SIZE = (step > 0) ? (1 << step) / 2 : 1;
+            localparam PREVIOUS_NODES = (ISSUE_WIDTH + PREVIOUS_SIZE - 1) / PREVIOUS_SIZE;
+            wire [NODES*ISSUE_WIDTH-1:0] total;
+
+            for (q = 0; q < NODES; q = q + 1) begin : g_node
+              if (step == 0) begin : g_term
+                assign total[q*ISSUE_WIDTH+:ISSUE_WIDTH] = term[q*ISSUE_WIDTH+:ISSUE_WIDTH];
+              end else if (2 * q + 1 < PREVIOUS_NODES) begin : g_add
+                assign total[q*ISSUE_WIDTH+:ISSUE_WIDTH] = add_onehot(
+                    g_sum[step-1].total[2*q*ISSUE_WIDTH+:ISSUE_WIDTH],
+                    g_sum[step-1].total[(2*q+1)*ISSUE_WIDTH+:ISSUE_WIDTH]
+                );
+              end else begin : g_keep
+                assign total[q*ISSUE_WIDTH+:ISSUE_WIDTH] = g_sum[step-1].total[2*q*ISSUE_WIDTH+:ISSUE_WIDTH];
               end
             end
+          end
+
+          assign below[j*ISSUE_WIDTH+:ISSUE_WIDTH] = g_sum[SUM_LEVELS-1].total;
+        end
+
+        // Pick r lands here when some level j has r - j levels below it
+        for (j = 0; j < ISSUE_WIDTH; j = j + 1) begin : g_lands
+          wire [ISSUE_WIDTH-1:0] hits;
+
+          for (v = 0; v < ISSUE_WIDTH; v = v + 1) begin : g_level
+            if (v <= j) begin : g_reach
+              assign hits[v] = below[v*ISSUE_WIDTH+j-v];
+            end else begin : g_beyond
+              assign hits[v] = 1'b0;
+            end
+          end
+
+          assign pick[p*ISSUE_WIDTH+j] = |hits;
+        end
+      end
+
+      // Encode the port of each pick of each class
+      wire [CLASSES*ISSUE_WIDTH*PORT_BITS-1:0] pick_code;
+
+      for (c = 0; c < CLASSES; c = c + 1) begin : g_class
+        for (j = 0; j < ISSUE_WIDTH; j = j + 1) begin : g_pick
+          for (v = 0; v < PORT_BITS; v = v + 1) begin : g_bit
+            wire [ISSUE_WIDTH-1:0] ports;
+
+            for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port
+              if (PORT_CLASSES[p*MASK_BITS+c] && ((p >> v) % 2 == 1)) begin : g_match
+                assign ports[p] = pick[p*ISSUE_WIDTH+j];
+              end else begin : g_other
+                assign ports[p] = 1'b0;
+              end
+            end
+
+            assign pick_code[(c*ISSUE_WIDTH+j)*PORT_BITS+v] = |ports;
           end
         end
       end
 
-      // Rank each slot among the valid lower slots of its class
-      reg [  PORT_BITS-1:0] rank;
-      reg [ISSUE_WIDTH-1:0] pick_row;
+      // Rank each slot among the live lower slots of its class and take its pick
+      //
+      // Slot order is age order, so the slots a flush removes are those of
+      // the flushed thread from the lowest removed slot upwards. Each slot
+      // works out its port for every place that lowest removed slot can take,
+      // ahead of the flush compare, which then only selects one of them.
+      reg [ISSUE_WIDTH-1:0] flushed_thread;
+      integer slot;
 
       always @(*) begin
-        for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-          rank = {PORT_BITS{1'b0}};
-          for (j = 0; j < k; j = j + 1) begin
-            if (slot_live[j] && s_disp_class[j*CLASS_BITS+:CLASS_BITS]
-                == s_disp_class[k*CLASS_BITS+:CLASS_BITS]) begin
-              rank = rank + 1'b1;
+        for (slot = 0; slot < ISSUE_WIDTH; slot = slot + 1) begin
+          flushed_thread[slot] = s_flush_valid
+              && (s_disp_thread[slot*THREAD_BITS+:THREAD_BITS] == s_flush_thread);
+        end
+      end
+
+      for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_slot
+        wire [CLASS_BITS-1:0] slot_class = s_disp_class[k*CLASS_BITS+:CLASS_BITS];
+        wire [k:0] first;
+        wire [(k+1)*PORT_BITS-1:0] choice;
+
+        // Place z = k stands for no removed slot below this one
+        for (j = 0; j <= k; j = j + 1) begin : g_first
+          if (k == 0) begin : g_only
+            assign first[j] = 1'b1;
+          end else if (j == k) begin : g_none
+            assign first[j] = ~|removed[(k>0)?k-1 : 0:0];
+          end else if (j == 0) begin : g_lowest
+            assign first[j] = removed[0];
+          end else begin : g_above
+            assign first[j] = removed[j] & ~|removed[(j>0)?j-1 : 0:0];
+          end
+        end
+
+        // Take the pick codes of this slot's class
+        wire [ISSUE_WIDTH*PORT_BITS-1:0] class_code =
+            ({ISSUE_WIDTH * PORT_BITS{slot_class == CLASS_ALU}}
+                & pick_code[CLASS_ALU*ISSUE_WIDTH*PORT_BITS+:ISSUE_WIDTH*PORT_BITS])
+            | ({ISSUE_WIDTH * PORT_BITS{slot_class == CLASS_MUL}}
+                & pick_code[CLASS_MUL*ISSUE_WIDTH*PORT_BITS+:ISSUE_WIDTH*PORT_BITS])
+            | ({ISSUE_WIDTH * PORT_BITS{slot_class == CLASS_LOAD}}
+                & pick_code[CLASS_LOAD*ISSUE_WIDTH*PORT_BITS+:ISSUE_WIDTH*PORT_BITS]);
+
+        for (v = 0; v <= k; v = v + 1) begin : g_place
+          reg [ISSUE_WIDTH-1:0] lower;
+          integer other;
+
+          always @(*) begin
+            for (other = 0; other < ISSUE_WIDTH; other = other + 1) begin
+              lower[other] = (other < k) && s_disp_valid[other]
+                  && !(flushed_thread[other] && other >= v)
+                  && (s_disp_class[other*CLASS_BITS+:CLASS_BITS] == slot_class);
             end
           end
-          bound_port[k*PORT_BITS+:PORT_BITS] = {PORT_BITS{1'b0}};
-          for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-            pick_row = pick_port[p*ISSUE_WIDTH+:ISSUE_WIDTH];
-            if (pyr_carries(p, s_disp_class[k*CLASS_BITS+:CLASS_BITS]) && pick_row[rank]) begin
-              bound_port[k*PORT_BITS+:PORT_BITS] = p[PORT_BITS-1:0];
+
+          wire [ISSUE_WIDTH-1:0] rank = count_onehot(lower);
+
+          for (j = 0; j < PORT_BITS; j = j + 1) begin : g_bit
+            wire [ISSUE_WIDTH-1:0] column;
+
+            for (c = 0; c < ISSUE_WIDTH; c = c + 1) begin : g_rank
+              assign column[c] = class_code[c*PORT_BITS+j];
             end
+
+            assign choice[j*(k+1)+v] = first[v] & |(rank & column);
           end
+        end
+
+        // Select the place of the lowest removed slot
+        for (j = 0; j < PORT_BITS; j = j + 1) begin : g_port_bit
+          assign disp_port[k*PORT_BITS+j] = |choice[j*(k+1)+:k+1];
         end
       end
     end else begin : g_bind_chain
       // A port shared by classes links the picks of all slots, so they are
       // made one after another. The shipped builds of this kind are at most
       // four wide.
-      reg [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] load_level;
-      reg found;
-      reg [PORT_BITS-1:0] best;
+      //
+      // Between picks, each pair of ports p < q keeps count_p - count_q as a
+      // thermometer code (bit x set when the difference is at most
+      // x - SPREAD). A pick then only shifts the codes of the winner's pairs.
+      // The difference is clamped at SPREAD, which W picks cannot bring back
+      // to zero.
+      localparam SPREAD = ISSUE_WIDTH + 1;
+      localparam CODE_BITS = 2 * SPREAD + 1;
+      localparam PAIR_BITS = ISSUE_WIDTH * ISSUE_WIDTH * CODE_BITS;
 
-      always @(*) begin
-        load_level = port_count;
-        for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin
-          found = 1'b0;
-          best  = {PORT_BITS{1'b0}};
-          for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-            if (pyr_carries(
-                    p, s_disp_class[k*CLASS_BITS+:CLASS_BITS]
-                ) && (!found || load_level[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] <
-                      load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS])) begin
-              found = 1'b1;
-              best  = p[PORT_BITS-1:0];
+      for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_pick
+        wire [  PAIR_BITS-1:0] code;
+        wire [ISSUE_WIDTH-1:0] wins;
+
+        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port
+          for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin : g_other
+            localparam AT = (p * ISSUE_WIDTH + q) * CODE_BITS;
+
+            if (q <= p) begin : g_unused
+              assign code[AT+:CODE_BITS] = {CODE_BITS{1'b0}};
+            end else if (k == 0) begin : g_start
+              wire signed [DIFF_BITS-1:0] gap = $signed(
+                  {2'b00, port_count[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]}
+              ) - $signed(
+                  {2'b00, port_count[q*OCCUPANCY_BITS+:OCCUPANCY_BITS]}
+              );
+
+              for (v = 0; v < CODE_BITS; v = v + 1) begin : g_bit
+                localparam integer LIMIT_VALUE = v - SPREAD;
+                localparam signed [DIFF_BITS-1:0] LIMIT = LIMIT_VALUE[DIFF_BITS-1:0];
+                assign code[AT+v] = (gap <= LIMIT);
+              end
+            end else begin : g_shift
+              wire [CODE_BITS-1:0] last = g_pick[k-1].code[AT+:CODE_BITS];
+              wire up = slot_live[k-1] & g_pick[k-1].wins[p];
+              wire down = slot_live[k-1] & g_pick[k-1].wins[q];
+
+              assign code[AT+:CODE_BITS] = up ? {last[CODE_BITS-2:0], 1'b0}
+                  : down ? {1'b1, last[CODE_BITS-1:1]} : last;
             end
           end
-          bound_port[k*PORT_BITS+:PORT_BITS] = best;
-          if (slot_live[k]) begin
-            load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-                load_level[best*OCCUPANCY_BITS+:OCCUPANCY_BITS] + 1'b1;
+        end
+
+        // Pick the port of this slot, the lowest count and then the lowest index
+        wire [CLASS_BITS-1:0] slot_class = s_disp_class[k*CLASS_BITS+:CLASS_BITS];
+        wire [ISSUE_WIDTH-1:0] carried;
+        reg [PORT_BITS-1:0] port_code;
+        integer port;
+
+        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_carried
+          assign carried[p] = (slot_class == CLASS_ALU && PORT_CLASSES[p*MASK_BITS+MASK_ALU])
+                || (slot_class == CLASS_MUL && PORT_CLASSES[p*MASK_BITS+MASK_MUL])
+                || (slot_class == CLASS_LOAD && PORT_CLASSES[p*MASK_BITS+MASK_LOAD]);
+        end
+
+        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_win
+          wire [ISSUE_WIDTH-1:0] beaten;
+
+          for (q = 0; q < ISSUE_WIDTH; q = q + 1) begin : g_rival
+            localparam AT = (((p < q) ? p : q) * ISSUE_WIDTH + ((p < q) ? q : p)) * CODE_BITS;
+
+            if (q == p) begin : g_self
+              assign beaten[q] = 1'b0;
+            end else if (p < q) begin : g_higher
+              assign beaten[q] = carried[q] & ~code[AT+SPREAD];
+            end else begin : g_lower
+              assign beaten[q] = carried[q] & code[AT+SPREAD];
+            end
+          end
+
+          assign wins[p] = carried[p] & ~|beaten;
+        end
+
+        always @(*) begin
+          port_code = {PORT_BITS{1'b0}};
+          for (port = 0; port < ISSUE_WIDTH; port = port + 1) begin
+            if (wins[port]) begin
+              port_code = port_code | port[PORT_BITS-1:0];
+            end
           end
         end
+
+        assign disp_port[k*PORT_BITS+:PORT_BITS] = port_code;
       end
     end
   endgenerate
-
-  assign disp_port = bound_port;
-  assign disp_two_beat = two_beat;
 
 endmodule
