@@ -78,34 +78,127 @@ module pyr_iq #(
 
   `include "pyr_defs.vh"
 
-  localparam FREE_GROUP = 8;
-  localparam FREE_GROUPS = IQ_ENTRIES / FREE_GROUP;
   localparam [OCCUPANCY_BITS-1:0] READY_ENTRIES =
       IQ_THREAD_CAP[OCCUPANCY_BITS-1:0] - ISSUE_WIDTH[OCCUPANCY_BITS-1:0];
   localparam [OCCUPANCY_BITS-1:0] READY_FREE = ISSUE_WIDTH[OCCUPANCY_BITS-1:0];
+  localparam SORT_BITS = (ISSUE_WIDTH > 1) ? $clog2(ISSUE_WIDTH) : 1;
+  localparam SORT_WIDTH = 1 << SORT_BITS;
+  localparam PREFIX_LEVELS = $clog2(IQ_ENTRIES);
 
-  // Count the set bits below a position
-  function [OCCUPANCY_BITS-1:0] count_below;
-    input [IQ_ENTRIES-1:0] bits;
-    input integer width;
-    integer k;
+  // Payload fields, packed per slot and per entry
+  localparam THREAD_AT = 0;
+  localparam ROB_AT = THREAD_AT + THREAD_BITS;
+  localparam OPCODE_AT = ROB_AT + ROB_BITS;
+  localparam CLASS_AT = OPCODE_AT + OP_BITS;
+  localparam SRC0_VALID_AT = CLASS_AT + CLASS_BITS;
+  localparam SRC0_TAG_AT = SRC0_VALID_AT + 1;
+  localparam SRC1_VALID_AT = SRC0_TAG_AT + TAG_BITS;
+  localparam SRC1_TAG_AT = SRC1_VALID_AT + 1;
+  localparam DEST_VALID_AT = SRC1_TAG_AT + TAG_BITS;
+  localparam DEST_TAG_AT = DEST_VALID_AT + 1;
+  localparam PORT_AT = DEST_TAG_AT + TAG_BITS;
+  localparam TWO_BEAT_AT = PORT_AT + PORT_BITS;
+  localparam PAYLOAD_BITS = TWO_BEAT_AT + 1;
+
+  // Add two counts held as thermometer codes, saturating at W
+  //
+  // Bit x of a count is set when the count is at least x + 1.
+  function [ISSUE_WIDTH-1:0] add_counts;
+    input [ISSUE_WIDTH-1:0] left;
+    input [ISSUE_WIDTH-1:0] right;
+    integer total;
+    integer part;
+    reg left_reaches;
+    reg right_reaches;
     begin
-      count_below = {OCCUPANCY_BITS{1'b0}};
-      for (k = 0; k < width; k = k + 1) begin
-        count_below = count_below + {{(OCCUPANCY_BITS - 1) {1'b0}}, bits[k]};
+      for (total = 1; total <= ISSUE_WIDTH; total = total + 1) begin
+        add_counts[total-1] = 1'b0;
+        for (part = 0; part <= total; part = part + 1) begin
+          left_reaches = (part == 0) ? 1'b1 : left[part-1];
+          right_reaches = (part == total) ? 1'b1 : right[total-part-1];
+          add_counts[total-1] = add_counts[total-1] | (left_reaches & right_reaches);
+        end
       end
     end
   endfunction
 
-  // Count set bits of an entry vector
+  // Count the set bits of a slot vector as a one-hot value
+  //
+  // A bitonic network of AND and OR gates sorts the bits, which gives the
+  // count as a thermometer code in log-squared depth.
+  function [ISSUE_WIDTH-1:0] count_onehot;
+    input [ISSUE_WIDTH-1:0] bits;
+    reg [SORT_WIDTH-1:0] sorted;
+    reg low;
+    reg high;
+    integer size;
+    integer stride;
+    integer i;
+    integer value;
+    begin
+      sorted = {SORT_WIDTH{1'b0}};
+      sorted[ISSUE_WIDTH-1:0] = bits;
+      for (size = 2; size <= SORT_WIDTH; size = size * 2) begin
+        for (stride = size / 2; stride > 0; stride = stride / 2) begin
+          for (i = 0; i < SORT_WIDTH; i = i + 1) begin
+            if ((i & stride) == 0) begin
+              low  = sorted[i] & sorted[i+stride];
+              high = sorted[i] | sorted[i+stride];
+              if ((i & size) == 0) begin
+                sorted[i] = low;
+                sorted[i+stride] = high;
+              end else begin
+                sorted[i] = high;
+                sorted[i+stride] = low;
+              end
+            end
+          end
+        end
+      end
+      for (value = 0; value < ISSUE_WIDTH; value = value + 1) begin
+        count_onehot[value] = ((value == 0) ? 1'b1 : sorted[SORT_WIDTH-value])
+            & ~sorted[SORT_WIDTH-1-value];
+      end
+    end
+  endfunction
+
+  // Count the set bits of a slot vector in a tree
+  function [COUNT_BITS-1:0] count_slots;
+    input [ISSUE_WIDTH-1:0] bits;
+    reg [ISSUE_WIDTH*COUNT_BITS-1:0] part;
+    integer span;
+    integer i;
+    begin
+      for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin
+        part[i*COUNT_BITS+:COUNT_BITS] = {{(COUNT_BITS - 1) {1'b0}}, bits[i]};
+      end
+      for (span = 1; span < ISSUE_WIDTH; span = span * 2) begin
+        for (i = 0; i + span < ISSUE_WIDTH; i = i + 2 * span) begin
+          part[i*COUNT_BITS+:COUNT_BITS] =
+              part[i*COUNT_BITS+:COUNT_BITS] + part[(i+span)*COUNT_BITS+:COUNT_BITS];
+        end
+      end
+      count_slots = part[COUNT_BITS-1:0];
+    end
+  endfunction
+
+  // Count the set bits of an entry vector in a tree
   function [OCCUPANCY_BITS-1:0] count_entries;
     input [IQ_ENTRIES-1:0] bits;
-    integer k;
+    reg [IQ_ENTRIES*OCCUPANCY_BITS-1:0] part;
+    integer span;
+    integer i;
     begin
-      count_entries = {OCCUPANCY_BITS{1'b0}};
-      for (k = 0; k < IQ_ENTRIES; k = k + 1) begin
-        count_entries = count_entries + {{(OCCUPANCY_BITS - 1) {1'b0}}, bits[k]};
+      for (i = 0; i < IQ_ENTRIES; i = i + 1) begin
+        part[i*OCCUPANCY_BITS+:OCCUPANCY_BITS] = {{(OCCUPANCY_BITS - 1) {1'b0}}, bits[i]};
       end
+      for (span = 1; span < IQ_ENTRIES; span = span * 2) begin
+        for (i = 0; i + span < IQ_ENTRIES; i = i + 2 * span) begin
+          part[i*OCCUPANCY_BITS+:OCCUPANCY_BITS] = part[i*OCCUPANCY_BITS+:OCCUPANCY_BITS]
+              + part[(i+span)*OCCUPANCY_BITS+:OCCUPANCY_BITS];
+        end
+      end
+      count_entries = part[OCCUPANCY_BITS-1:0];
     end
   endfunction
 
@@ -131,66 +224,68 @@ module pyr_iq #(
   reg [THREADS*OCCUPANCY_BITS-1:0] thread_count_reg;
   reg [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] port_count_reg;
   reg [THREADS-1:0] ready_reg;
+  reg [IQ_ENTRIES*PAYLOAD_BITS-1:0] payload_reg;
 
-  reg [IQ_ENTRIES*THREAD_BITS-1:0] thread_reg;
-  reg [IQ_ENTRIES*ROB_BITS-1:0] rob_reg;
-  reg [IQ_ENTRIES*OP_BITS-1:0] opcode_reg;
-  reg [IQ_ENTRIES*CLASS_BITS-1:0] class_reg;
-  reg [IQ_ENTRIES-1:0] src0_valid_reg;
-  reg [IQ_ENTRIES*TAG_BITS-1:0] src0_tag_reg;
-  reg [IQ_ENTRIES-1:0] src1_valid_reg;
-  reg [IQ_ENTRIES*TAG_BITS-1:0] src1_tag_reg;
-  reg [IQ_ENTRIES-1:0] dest_valid_reg;
-  reg [IQ_ENTRIES*TAG_BITS-1:0] dest_tag_reg;
-  reg [IQ_ENTRIES*PORT_BITS-1:0] port_reg;
-  reg [IQ_ENTRIES-1:0] two_beat_reg;
-
-  wire [IQ_ENTRIES-1:0] free = ~valid_reg;
-
-  // Rank free entries in groups of eight, then across groups
-  reg [FREE_GROUPS*OCCUPANCY_BITS-1:0] group_base;
-  reg [IQ_ENTRIES*OCCUPANCY_BITS-1:0] free_rank;
-  integer g;
-  integer e;
-
-  always @(*) begin
-    group_base = {FREE_GROUPS * OCCUPANCY_BITS{1'b0}};
-    for (g = 1; g < FREE_GROUPS; g = g + 1) begin
-      group_base[g*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-          group_base[(g-1)*OCCUPANCY_BITS+:OCCUPANCY_BITS]
-          + count_below(free >> ((g - 1) * FREE_GROUP), FREE_GROUP);
-    end
-    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin
-      free_rank[e*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-          group_base[(e/FREE_GROUP)*OCCUPANCY_BITS+:OCCUPANCY_BITS]
-          + count_below(free >> ((e / FREE_GROUP) * FREE_GROUP), e % FREE_GROUP);
-    end
-  end
-
-  // Give the k-th valid slot the k-th free entry
-  wire [ISSUE_WIDTH-1:0] slot_flush;
-  wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] slot_target;
-  wire [IQ_ENTRIES-1:0] alloc;
-
+  genvar e;
   genvar k;
-  generate
-    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_slot
-      wire [OCCUPANCY_BITS-1:0] slot_rank = count_below(
-          {{(IQ_ENTRIES - ISSUE_WIDTH) {1'b0}}, s_disp_valid}, k
-      );
-      reg [IQ_ENTRIES-1:0] target;
+  genvar s;
+  genvar t;
+  genvar p;
 
-      always @(*) begin
-        for (e = 0; e < IQ_ENTRIES; e = e + 1) begin
-          target[e] = free[e] & (free_rank[e*OCCUPANCY_BITS+:OCCUPANCY_BITS] == slot_rank);
+  // Rank the free entries from registered state
+  //
+  // A prefix network counts the free entries below each entry, up to W, so
+  // that the k-th free entry of every k is known before the slots arrive.
+  // Level t adds the count of the entries 2^(t-1) further down.
+  wire [IQ_ENTRIES-1:0] free = ~valid_reg;
+  wire [IQ_ENTRIES*ISSUE_WIDTH-1:0] free_below;
+
+  generate
+    for (t = 0; t <= PREFIX_LEVELS; t = t + 1) begin : g_prefix
+      localparam SPAN = (t > 0) ? (1 << (t - 1)) : 0;
+      wire [IQ_ENTRIES*ISSUE_WIDTH-1:0] below;
+
+      for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
+        if (t == 0) begin : g_start
+          assign below[e*ISSUE_WIDTH+:ISSUE_WIDTH] = {
+            {(ISSUE_WIDTH - 1) {1'b0}}, (e > 0) && free[(e>0)?e-1 : 0]
+          };
+        end else if (e >= SPAN) begin : g_add
+          assign below[e*ISSUE_WIDTH+:ISSUE_WIDTH] = add_counts(
+              g_prefix[t-1].below[e*ISSUE_WIDTH+:ISSUE_WIDTH],
+              g_prefix[t-1].below[(e-SPAN)*ISSUE_WIDTH+:ISSUE_WIDTH]
+          );
+        end else begin : g_keep
+          assign below[e*ISSUE_WIDTH+:ISSUE_WIDTH] = g_prefix[t-1].below[e*ISSUE_WIDTH+:ISSUE_WIDTH];
         end
       end
-
-      assign slot_target[k*IQ_ENTRIES+:IQ_ENTRIES] = target;
-      assign disp_write[k] = s_disp_valid[k] & ~slot_flush[k] & (|target);
-      assign disp_entry[k*ENTRY_BITS+:ENTRY_BITS] = entry_index(target);
     end
   endgenerate
+
+  assign free_below = g_prefix[PREFIX_LEVELS].below;
+
+  // Mark the k-th free entry of every k
+  wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] kth_free;
+  wire [ISSUE_WIDTH*ENTRY_BITS-1:0] kth_entry;
+  wire [ISSUE_WIDTH-1:0] kth_exists;
+
+  generate
+    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_free_rank
+      wire [ISSUE_WIDTH:0] reaches = {free_below[e*ISSUE_WIDTH+:ISSUE_WIDTH], 1'b1};
+
+      for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_rank
+        assign kth_free[k*IQ_ENTRIES+e] = free[e] & reaches[k] & ~reaches[k+1];
+      end
+    end
+
+    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_kth
+      assign kth_entry[k*ENTRY_BITS+:ENTRY_BITS] = entry_index(kth_free[k*IQ_ENTRIES+:IQ_ENTRIES]);
+      assign kth_exists[k] = |kth_free[k*IQ_ENTRIES+:IQ_ENTRIES];
+    end
+  endgenerate
+
+  // Drop slots that this cycle's flush removes
+  wire [ISSUE_WIDTH-1:0] slot_flush;
 
   pyr_flush #(
       .THREADS(THREADS),
@@ -222,73 +317,136 @@ module pyr_iq #(
       .item_flush(slot_flush)
   );
 
-  // Write the payload of each allocated entry
-  reg [IQ_ENTRIES-1:0] alloc_vec;
-  reg [IQ_ENTRIES*THREAD_BITS-1:0] thread_next;
-  reg [IQ_ENTRIES*ROB_BITS-1:0] rob_next;
-  reg [IQ_ENTRIES*OP_BITS-1:0] opcode_next;
-  reg [IQ_ENTRIES*CLASS_BITS-1:0] class_next;
-  reg [IQ_ENTRIES-1:0] src0_valid_next;
-  reg [IQ_ENTRIES*TAG_BITS-1:0] src0_tag_next;
-  reg [IQ_ENTRIES-1:0] src1_valid_next;
-  reg [IQ_ENTRIES*TAG_BITS-1:0] src1_tag_next;
-  reg [IQ_ENTRIES-1:0] dest_valid_next;
-  reg [IQ_ENTRIES*TAG_BITS-1:0] dest_tag_next;
-  reg [IQ_ENTRIES*PORT_BITS-1:0] port_next;
-  reg [IQ_ENTRIES-1:0] two_beat_next;
-  integer s;
+  // Give the k-th valid slot the k-th free entry
+  //
+  // A flushed slot keeps its place in the count, so the entries of the
+  // other slots do not wait for the flush compare.
+  wire [ ISSUE_WIDTH*ISSUE_WIDTH-1:0] kth_slot;
+  wire [ISSUE_WIDTH*PAYLOAD_BITS-1:0] slot_payload;
 
-  always @(*) begin
-    alloc_vec = {IQ_ENTRIES{1'b0}};
-    thread_next = thread_reg;
-    rob_next = rob_reg;
-    opcode_next = opcode_reg;
-    class_next = class_reg;
-    src0_valid_next = src0_valid_reg;
-    src0_tag_next = src0_tag_reg;
-    src1_valid_next = src1_valid_reg;
-    src1_tag_next = src1_tag_reg;
-    dest_valid_next = dest_valid_reg;
-    dest_tag_next = dest_tag_reg;
-    port_next = port_reg;
-    two_beat_next = two_beat_reg;
-    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin
-      for (s = 0; s < ISSUE_WIDTH; s = s + 1) begin
-        if (disp_write[s] && slot_target[s*IQ_ENTRIES+e]) begin
-          alloc_vec[e] = 1'b1;
-          thread_next[e*THREAD_BITS+:THREAD_BITS] = s_disp_thread[s*THREAD_BITS+:THREAD_BITS];
-          rob_next[e*ROB_BITS+:ROB_BITS] = s_disp_rob[s*ROB_BITS+:ROB_BITS];
-          opcode_next[e*OP_BITS+:OP_BITS] = s_disp_opcode[s*OP_BITS+:OP_BITS];
-          class_next[e*CLASS_BITS+:CLASS_BITS] = s_disp_class[s*CLASS_BITS+:CLASS_BITS];
-          src0_valid_next[e] = s_disp_src0_valid[s];
-          src0_tag_next[e*TAG_BITS+:TAG_BITS] = s_disp_src0_tag[s*TAG_BITS+:TAG_BITS];
-          src1_valid_next[e] = s_disp_src1_valid[s];
-          src1_tag_next[e*TAG_BITS+:TAG_BITS] = s_disp_src1_tag[s*TAG_BITS+:TAG_BITS];
-          dest_valid_next[e] = s_disp_dest_valid[s];
-          dest_tag_next[e*TAG_BITS+:TAG_BITS] = s_disp_dest_tag[s*TAG_BITS+:TAG_BITS];
-          port_next[e*PORT_BITS+:PORT_BITS] = disp_port[s*PORT_BITS+:PORT_BITS];
-          two_beat_next[e] = disp_two_beat[s];
+  generate
+    for (s = 0; s < ISSUE_WIDTH; s = s + 1) begin : g_slot
+      wire [ISSUE_WIDTH-1:0] lower = s_disp_valid & ((1 << s) - 1);
+      wire [ISSUE_WIDTH-1:0] rank = count_onehot(lower);
+
+      assign disp_write[s] = s_disp_valid[s] & ~slot_flush[s] & |(rank & kth_exists);
+
+      reg [ENTRY_BITS-1:0] entry;
+      integer r;
+
+      always @(*) begin
+        entry = {ENTRY_BITS{1'b0}};
+        for (r = 0; r < ISSUE_WIDTH; r = r + 1) begin
+          entry = entry | ({ENTRY_BITS{rank[r]}} & kth_entry[r*ENTRY_BITS+:ENTRY_BITS]);
         end
       end
-    end
-  end
 
-  assign alloc = alloc_vec;
+      assign disp_entry[s*ENTRY_BITS+:ENTRY_BITS] = entry;
+
+      for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_rank
+        assign kth_slot[k*ISSUE_WIDTH+s] = s_disp_valid[s] & rank[k];
+      end
+
+      assign slot_payload[s*PAYLOAD_BITS+:PAYLOAD_BITS] = {
+        disp_two_beat[s],
+        disp_port[s*PORT_BITS+:PORT_BITS],
+        s_disp_dest_tag[s*TAG_BITS+:TAG_BITS],
+        s_disp_dest_valid[s],
+        s_disp_src1_tag[s*TAG_BITS+:TAG_BITS],
+        s_disp_src1_valid[s],
+        s_disp_src0_tag[s*TAG_BITS+:TAG_BITS],
+        s_disp_src0_valid[s],
+        s_disp_class[s*CLASS_BITS+:CLASS_BITS],
+        s_disp_opcode[s*OP_BITS+:OP_BITS],
+        s_disp_rob[s*ROB_BITS+:ROB_BITS],
+        s_disp_thread[s*THREAD_BITS+:THREAD_BITS]
+      };
+    end
+  endgenerate
+
+  // Gather the payload of the k-th valid slot
+  wire [ISSUE_WIDTH*PAYLOAD_BITS-1:0] kth_payload;
+  wire [ISSUE_WIDTH-1:0] kth_written;
+
+  generate
+    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_gather
+      wire [ISSUE_WIDTH-1:0] from = kth_slot[k*ISSUE_WIDTH+:ISSUE_WIDTH];
+      reg [PAYLOAD_BITS-1:0] payload;
+      integer slot;
+
+      always @(*) begin
+        payload = {PAYLOAD_BITS{1'b0}};
+        for (slot = 0; slot < ISSUE_WIDTH; slot = slot + 1) begin
+          payload = payload
+              | ({PAYLOAD_BITS{from[slot]}} & slot_payload[slot*PAYLOAD_BITS+:PAYLOAD_BITS]);
+        end
+      end
+
+      assign kth_payload[k*PAYLOAD_BITS+:PAYLOAD_BITS] = payload;
+      assign kth_written[k] = |(from & ~slot_flush);
+    end
+  endgenerate
+
+  // Write each allocated entry
+  wire [IQ_ENTRIES-1:0] alloc;
+  reg [IQ_ENTRIES*PAYLOAD_BITS-1:0] payload_next;
+
+  generate
+    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_write
+      wire [ISSUE_WIDTH-1:0] rank;
+      reg [PAYLOAD_BITS-1:0] payload;
+      integer r;
+
+      for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_rank
+        assign rank[k] = kth_free[k*IQ_ENTRIES+e];
+      end
+
+      always @(*) begin
+        payload = {PAYLOAD_BITS{1'b0}};
+        for (r = 0; r < ISSUE_WIDTH; r = r + 1) begin
+          payload = payload | ({PAYLOAD_BITS{rank[r]}} & kth_payload[r*PAYLOAD_BITS+:PAYLOAD_BITS]);
+        end
+      end
+
+      assign alloc[e] = |(rank & kth_written);
+
+      always @(*) begin
+        payload_next[e*PAYLOAD_BITS+:PAYLOAD_BITS] =
+            alloc[e] ? payload : payload_reg[e*PAYLOAD_BITS+:PAYLOAD_BITS];
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    thread_reg <= thread_next;
-    rob_reg <= rob_next;
-    opcode_reg <= opcode_next;
-    class_reg <= class_next;
-    src0_valid_reg <= src0_valid_next;
-    src0_tag_reg <= src0_tag_next;
-    src1_valid_reg <= src1_valid_next;
-    src1_tag_reg <= src1_tag_next;
-    dest_valid_reg <= dest_valid_next;
-    dest_tag_reg <= dest_tag_next;
-    port_reg <= port_next;
-    two_beat_reg <= two_beat_next;
+    payload_reg <= payload_next;
   end
+
+  // Unpack the entry payloads
+  wire [IQ_ENTRIES*THREAD_BITS-1:0] thread_reg;
+  wire [IQ_ENTRIES*ROB_BITS-1:0] rob_reg;
+  wire [IQ_ENTRIES*PORT_BITS-1:0] port_reg;
+
+  generate
+    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_unpack
+      wire [PAYLOAD_BITS-1:0] payload = payload_reg[e*PAYLOAD_BITS+:PAYLOAD_BITS];
+
+      assign thread_reg[e*THREAD_BITS+:THREAD_BITS] = payload[THREAD_AT+:THREAD_BITS];
+      assign rob_reg[e*ROB_BITS+:ROB_BITS] = payload[ROB_AT+:ROB_BITS];
+      assign port_reg[e*PORT_BITS+:PORT_BITS] = payload[PORT_AT+:PORT_BITS];
+      assign entry_thread[e*THREAD_BITS+:THREAD_BITS] = payload[THREAD_AT+:THREAD_BITS];
+      assign entry_rob[e*ROB_BITS+:ROB_BITS] = payload[ROB_AT+:ROB_BITS];
+      assign entry_opcode[e*OP_BITS+:OP_BITS] = payload[OPCODE_AT+:OP_BITS];
+      assign entry_class[e*CLASS_BITS+:CLASS_BITS] = payload[CLASS_AT+:CLASS_BITS];
+      assign entry_src0_valid[e] = payload[SRC0_VALID_AT];
+      assign entry_src0_tag[e*TAG_BITS+:TAG_BITS] = payload[SRC0_TAG_AT+:TAG_BITS];
+      assign entry_src1_valid[e] = payload[SRC1_VALID_AT];
+      assign entry_src1_tag[e*TAG_BITS+:TAG_BITS] = payload[SRC1_TAG_AT+:TAG_BITS];
+      assign entry_dest_valid[e] = payload[DEST_VALID_AT];
+      assign entry_dest_tag[e*TAG_BITS+:TAG_BITS] = payload[DEST_TAG_AT+:TAG_BITS];
+      assign entry_port[e*PORT_BITS+:PORT_BITS] = payload[PORT_AT+:PORT_BITS];
+      assign entry_two_beat[e] = payload[TWO_BEAT_AT];
+    end
+  endgenerate
 
   // Compare every entry with the flush
   wire [IQ_ENTRIES-1:0] entry_flush_match;
@@ -326,20 +484,20 @@ module pyr_iq #(
   // Decode releases and returns by entry
   reg [IQ_ENTRIES-1:0] release_vec;
   reg [IQ_ENTRIES-1:0] return_vec;
-  integer p;
 
-  always @(*) begin
+  always @(*) begin : decode_release
+    integer port;
     release_vec = {IQ_ENTRIES{1'b0}};
     return_vec  = {IQ_ENTRIES{1'b0}};
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      if (rd_pass[p]) begin
-        release_vec[rd_entry[p*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;
+    for (port = 0; port < ISSUE_WIDTH; port = port + 1) begin
+      if (rd_pass[port]) begin
+        release_vec[rd_entry[port*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;
       end
-      if (rd_kill[p]) begin
-        return_vec[rd_entry[p*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;
+      if (rd_kill[port]) begin
+        return_vec[rd_entry[port*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;
       end
-      if (ar_kill[p]) begin
-        return_vec[ar_entry[p*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;
+      if (ar_kill[port]) begin
+        return_vec[ar_entry[port*ENTRY_BITS+:ENTRY_BITS]] = 1'b1;
       end
     end
   end
@@ -367,96 +525,108 @@ module pyr_iq #(
   end
 
   // Count allocations and releases by thread and port
-  reg [COUNT_BITS-1:0] alloc_total;
-  reg [COUNT_BITS-1:0] release_total;
-  reg [THREADS*COUNT_BITS-1:0] alloc_thread;
-  reg [THREADS*COUNT_BITS-1:0] release_thread;
-  reg [ISSUE_WIDTH*COUNT_BITS-1:0] alloc_port;
-  integer t;
+  wire [COUNT_BITS-1:0] alloc_total = count_slots(disp_write);
+  wire [COUNT_BITS-1:0] release_total = count_slots(rd_pass);
+  wire [THREADS*COUNT_BITS-1:0] alloc_thread;
+  wire [THREADS*COUNT_BITS-1:0] release_thread;
+  wire [ISSUE_WIDTH*COUNT_BITS-1:0] alloc_port;
+  wire [ISSUE_WIDTH*THREAD_BITS-1:0] pass_thread;
 
-  always @(*) begin
-    alloc_total = {COUNT_BITS{1'b0}};
-    release_total = {COUNT_BITS{1'b0}};
-    alloc_thread = {THREADS * COUNT_BITS{1'b0}};
-    release_thread = {THREADS * COUNT_BITS{1'b0}};
-    alloc_port = {ISSUE_WIDTH * COUNT_BITS{1'b0}};
-    for (s = 0; s < ISSUE_WIDTH; s = s + 1) begin
-      if (disp_write[s]) begin
-        alloc_total = alloc_total + 1'b1;
-        for (t = 0; t < THREADS; t = t + 1) begin
-          if (s_disp_thread[s*THREAD_BITS+:THREAD_BITS] == t[THREAD_BITS-1:0]) begin
-            alloc_thread[t*COUNT_BITS+:COUNT_BITS] = alloc_thread[t*COUNT_BITS+:COUNT_BITS] + 1'b1;
-          end
-        end
-        for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-          if (disp_port[s*PORT_BITS+:PORT_BITS] == p[PORT_BITS-1:0]) begin
-            alloc_port[p*COUNT_BITS+:COUNT_BITS] = alloc_port[p*COUNT_BITS+:COUNT_BITS] + 1'b1;
-          end
-        end
-      end
-      if (rd_pass[s]) begin
-        release_total = release_total + 1'b1;
-        for (t = 0; t < THREADS; t = t + 1) begin
-          if (thread_reg[rd_entry[s*ENTRY_BITS+:ENTRY_BITS]*THREAD_BITS+:THREAD_BITS] == t[THREAD_BITS-1:0]) begin
-            release_thread[t*COUNT_BITS+:COUNT_BITS] =
-                release_thread[t*COUNT_BITS+:COUNT_BITS] + 1'b1;
-          end
-        end
-      end
+  generate
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_pass_thread
+      assign pass_thread[p*THREAD_BITS+:THREAD_BITS] =
+          thread_reg[rd_entry[p*ENTRY_BITS+:ENTRY_BITS]*THREAD_BITS+:THREAD_BITS];
     end
-  end
+
+    for (t = 0; t < THREADS; t = t + 1) begin : g_thread_count
+      reg [ISSUE_WIDTH-1:0] alloc_here;
+      reg [ISSUE_WIDTH-1:0] release_here;
+      integer slot;
+
+      always @(*) begin
+        for (slot = 0; slot < ISSUE_WIDTH; slot = slot + 1) begin
+          alloc_here[slot] = disp_write[slot]
+              && (s_disp_thread[slot*THREAD_BITS+:THREAD_BITS] == t[THREAD_BITS-1:0]);
+          release_here[slot] = rd_pass[slot]
+              && (pass_thread[slot*THREAD_BITS+:THREAD_BITS] == t[THREAD_BITS-1:0]);
+        end
+      end
+
+      assign alloc_thread[t*COUNT_BITS+:COUNT_BITS]   = count_slots(alloc_here);
+      assign release_thread[t*COUNT_BITS+:COUNT_BITS] = count_slots(release_here);
+    end
+
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port_count
+      reg [ISSUE_WIDTH-1:0] alloc_here;
+      integer slot;
+
+      always @(*) begin
+        for (slot = 0; slot < ISSUE_WIDTH; slot = slot + 1) begin
+          alloc_here[slot] = disp_write[slot]
+              && (disp_port[slot*PORT_BITS+:PORT_BITS] == p[PORT_BITS-1:0]);
+        end
+      end
+
+      assign alloc_port[p*COUNT_BITS+:COUNT_BITS] = count_slots(alloc_here);
+    end
+  endgenerate
 
   // Credit flushed entries to the free and thread counts one cycle late, to
   // keep the popcount off the ready path. Ready is only pessimistic for that
   // cycle. The port counts take the credit at once, because the group
   // dispatched in the next cycle is bound from them.
-  reg [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] flushed_port;
   wire [OCCUPANCY_BITS-1:0] flushed_total = count_entries(flushed_reg);
+  wire [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] flushed_port;
 
-  always @(*) begin
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      flushed_port[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-          count_entries(flushed & port_match(p[PORT_BITS-1:0]));
-    end
-  end
+  generate
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_flushed_port
+      reg [IQ_ENTRIES-1:0] on_port;
+      integer entry;
 
-  // Mark the entries bound to one port
-  function [IQ_ENTRIES-1:0] port_match;
-    input [PORT_BITS-1:0] port;
-    integer m;
-    begin
-      for (m = 0; m < IQ_ENTRIES; m = m + 1) begin
-        port_match[m] = (port_reg[m*PORT_BITS+:PORT_BITS] == port);
+      always @(*) begin
+        for (entry = 0; entry < IQ_ENTRIES; entry = entry + 1) begin
+          on_port[entry] = flushed[entry]
+              && (port_reg[entry*PORT_BITS+:PORT_BITS] == p[PORT_BITS-1:0]);
+        end
       end
+
+      assign flushed_port[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] = count_entries(on_port);
     end
-  endfunction
+  endgenerate
 
-  // Project the counts to the next cycle
-  wire [OCCUPANCY_BITS-1:0] free_count_next = free_count_reg + flushed_total
-      + {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, release_total}
-      - {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, alloc_total};
-  reg [THREADS*OCCUPANCY_BITS-1:0] thread_count_next;
-  reg [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] port_count_next;
-  reg [THREADS-1:0] ready_next;
+  // Project the counts to the next cycle, adding the allocations last
+  // because they arrive last
+  wire [OCCUPANCY_BITS-1:0] free_base = free_count_reg + flushed_total
+      + {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, release_total};
+  wire [OCCUPANCY_BITS-1:0] free_count_next =
+      free_base - {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, alloc_total};
+  wire [THREADS*OCCUPANCY_BITS-1:0] thread_count_next;
+  wire [ISSUE_WIDTH*OCCUPANCY_BITS-1:0] port_count_next;
+  wire [THREADS-1:0] ready_next;
 
-  always @(*) begin
-    for (t = 0; t < THREADS; t = t + 1) begin
-      thread_count_next[t*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-          thread_count_reg[t*OCCUPANCY_BITS+:OCCUPANCY_BITS]
-          + {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, alloc_thread[t*COUNT_BITS+:COUNT_BITS]}
-          - {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, release_thread[t*COUNT_BITS+:COUNT_BITS]}
-          - ((flushed_thread_reg == t[THREAD_BITS-1:0]) ? flushed_total : {OCCUPANCY_BITS{1'b0}});
-      ready_next[t] = (free_count_next >= READY_FREE)
+  generate
+    for (t = 0; t < THREADS; t = t + 1) begin : g_ready
+      wire [OCCUPANCY_BITS-1:0] held = thread_count_reg[t*OCCUPANCY_BITS+:OCCUPANCY_BITS];
+      wire [OCCUPANCY_BITS-1:0] gone =
+          (flushed_thread_reg == t[THREAD_BITS-1:0]) ? flushed_total : {OCCUPANCY_BITS{1'b0}};
+      wire [OCCUPANCY_BITS-1:0] base = held - gone
+          - {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, release_thread[t*COUNT_BITS+:COUNT_BITS]};
+
+      assign thread_count_next[t*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
+          base + {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, alloc_thread[t*COUNT_BITS+:COUNT_BITS]};
+      assign ready_next[t] = (free_count_next >= READY_FREE)
           & (thread_count_next[t*OCCUPANCY_BITS+:OCCUPANCY_BITS] <= READY_ENTRIES);
     end
-    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
-      port_count_next[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-          port_count_reg[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]
-          + {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, alloc_port[p*COUNT_BITS+:COUNT_BITS]}
+
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port_next
+      wire [OCCUPANCY_BITS-1:0] base = port_count_reg[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]
           - {{(OCCUPANCY_BITS - 1) {1'b0}}, rd_pass[p]}
           - flushed_port[p*OCCUPANCY_BITS+:OCCUPANCY_BITS];
+
+      assign port_count_next[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
+          base + {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, alloc_port[p*COUNT_BITS+:COUNT_BITS]};
     end
-  end
+  endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
@@ -480,18 +650,6 @@ module pyr_iq #(
   assign entry_valid = valid_reg;
   assign entry_waiting = valid_reg & ~window_reg;
   assign entry_flush = valid_reg & entry_flush_match;
-  assign entry_thread = thread_reg;
-  assign entry_rob = rob_reg;
-  assign entry_opcode = opcode_reg;
-  assign entry_class = class_reg;
-  assign entry_src0_valid = src0_valid_reg;
-  assign entry_src0_tag = src0_tag_reg;
-  assign entry_src1_valid = src1_valid_reg;
-  assign entry_src1_tag = src1_tag_reg;
-  assign entry_dest_valid = dest_valid_reg;
-  assign entry_dest_tag = dest_tag_reg;
-  assign entry_port = port_reg;
-  assign entry_two_beat = two_beat_reg;
   assign port_count = port_count_reg;
 
 endmodule
