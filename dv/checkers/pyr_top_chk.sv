@@ -39,6 +39,9 @@ module pyr_top_chk #(
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     input wire [ISSUE_WIDTH*2-1:0] m_issue_class,
 
+    // Load resolution
+    input wire [$countones(PORT_CLASSES & {ISSUE_WIDTH{3'b100}})-1:0] s_ldres_valid,
+
     // Flush
     input wire s_flush_valid,
     input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
@@ -168,6 +171,21 @@ module pyr_top_chk #(
   `PYR_ASSERT_RESET(cmpl_quiet_in_reset, rst_q1, m_cmpl_valid == '0)
   `PYR_ASSERT_RESET(perf_quiet_in_reset, rst_q1, perf_events == '0)
 
+  // Check that no count passes what one cycle can hold
+  //
+  // A micro-op is counted once, the read and write kills come from the read
+  // stage, the following group from arbitration, and a miss from either.
+  int read_stage_kills;
+  int all_kills;
+
+  assign read_stage_kills = int'(perf_kill_read) + int'(perf_kill_write);
+  assign all_kills = read_stage_kills + int'(perf_kill_group) + int'(perf_kill_miss);
+
+  `PYR_ASSERT(perf_selected_limit, 1'b1, int'(perf_selected) <= ISSUE_WIDTH)
+  `PYR_ASSERT(perf_read_stage_limit, 1'b1, read_stage_kills <= ISSUE_WIDTH)
+  `PYR_ASSERT(perf_group_limit, 1'b1, int'(perf_kill_group) <= ISSUE_WIDTH)
+  `PYR_ASSERT(perf_kill_limit, 1'b1, all_kills <= 2 * ISSUE_WIDTH)
+
   // Check dispatch slots
   for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_slot
     logic completing;
@@ -214,6 +232,62 @@ module pyr_top_chk #(
     for (genvar q = p + 1; q < ISSUE_WIDTH; q++) begin : g_pair
       `PYR_ASSERT(issue_distinct, m_issue_valid[p] && m_issue_valid[q],
                   issue_thread[p] != issue_thread[q] || issue_rob[p] != issue_rob[q])
+    end
+  end
+
+  // Check that every live load gets its hit or miss
+  //
+  // The test of a missing resolution turns this check off, because it leaves
+  // one off on purpose to see the block recover.
+  localparam LDRES_DELAY = LAT_LOAD - 2;
+
+`ifdef FORMAL
+  wire ldres_required = 1'b1;
+`else
+  logic ldres_required;
+
+  initial begin
+    string test;
+    ldres_required = 1'b1;
+    if ($value$plusargs("test=%s", test) && test == "missing_resolution") ldres_required = 1'b0;
+  end
+`endif
+
+  for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_load
+    localparam [MASK_BITS-1:0] PORT_MASK = PORT_CLASSES[p*MASK_BITS+:MASK_BITS];
+    if (PORT_MASK[MASK_LOAD]) begin : g_used
+      localparam INDEX = pyr_load_index(PORT_CLASSES, p);
+      logic [LDRES_DELAY-1:0] load_q;
+      logic [THREAD_BITS-1:0] thread_q[LDRES_DELAY];
+      logic [ROB_BITS-1:0] rob_q[LDRES_DELAY];
+      logic [THREAD_BITS-1:0] load_thread;
+      logic [ROB_BITS-1:0] load_rob;
+      logic load_live;
+      logic owed;
+
+      // Follow each load from its issue port to its resolution cycle
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          load_q <= '0;
+        end else begin
+          load_q[0] <= m_issue_valid[p] && issue_class[p] == CLASS_LOAD;
+          for (int d = 1; d < LDRES_DELAY; d++) load_q[d] <= load_q[d-1];
+        end
+        thread_q[0] <= issue_thread[p];
+        rob_q[0] <= issue_rob[p];
+        for (int d = 1; d < LDRES_DELAY; d++) begin
+          thread_q[d] <= thread_q[d-1];
+          rob_q[d] <= rob_q[d-1];
+        end
+      end
+
+      assign load_thread = thread_q[LDRES_DELAY-1];
+      assign load_rob = rob_q[LDRES_DELAY-1];
+      assign load_live = live_reg[micro_op(load_thread, load_rob)];
+      assign owed = load_q[LDRES_DELAY-1] && load_live && !removed(load_thread, load_rob);
+
+      `PYR_ASSUME(env_ldres_present, ldres_required && owed, s_ldres_valid[INDEX])
+      `PYR_ASSUME(env_ldres_issued, s_ldres_valid[INDEX], load_q[LDRES_DELAY-1])
     end
   end
 

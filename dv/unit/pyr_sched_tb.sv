@@ -143,6 +143,10 @@ module pyr_sched_tb #(
 
   localparam W = ISSUE_WIDTH;
 
+  // Cycles one guard is active at most
+  localparam DRAIN = LAT_MAX - LAT_MIN + TWO_BEAT + 1;
+  localparam SPAN = ((DRAIN > 2) ? DRAIN : 2) + 3 + TWO_BEAT;
+
   `include "pyr_unit_rng.svh"
   `include "pyr_sched_model.svh"
   `include "pyr_sched_env.svh"
@@ -229,6 +233,7 @@ module pyr_sched_tb #(
       .rst(bus.rst),
       .s_disp_valid(bus.s_disp_valid),
       .s_disp_thread(bus.s_disp_thread),
+      .s_disp_rob(bus.s_disp_rob),
       .s_disp_class(bus.s_disp_class),
       .s_disp_src0_valid(bus.s_disp_src0_valid),
       .s_disp_src0_tag(bus.s_disp_src0_tag),
@@ -304,6 +309,7 @@ module pyr_sched_tb #(
       .rst(bus.rst),
       .guard_watch_valid(bus.guard_watch_valid),
       .guard_watch_entry(bus.guard_watch_entry),
+      .perf_guard(bus.perf_guard),
       .rd_pass(bus.rd_pass),
       .rd_entry(bus.rd_entry)
   );
