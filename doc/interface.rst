@@ -277,7 +277,7 @@ Ports
      - killed as the group following a conflict
    * - ``perf_kill_miss``
      - out
-     - C
+     - C+1
      - killed for a load miss
    * - ``perf_guard``
      - out
@@ -286,9 +286,9 @@ Ports
 
 Every ``perf_`` output counts the events of the previous cycle. A micro-op
 killed for several reasons in one cycle is counted once, under the first of
-read, write, group and miss that applies. A miss can kill micro-ops in two
-stages at once, up to 2W, so ``perf_kill_miss`` saturates at its largest
-value. Kills are counted in the cycle they are applied, which is the read
+read, write, group and miss that applies. Read, write and group kills number
+at most W in a cycle. A miss can kill micro-ops in two stages at once, up to
+2W, which is why ``perf_kill_miss`` is one bit wider. Kills are counted in the cycle they are applied, which is the read
 cycle of a conflicting micro-op, the arbitration cycle of a following group,
 and either cycle for a micro-op that carries a missed load's bit. The counts
 appear on the outputs one cycle later.

@@ -67,10 +67,10 @@ module pyr_repair #(
     output wire [4*pyr_load_ports(PORT_CLASSES)-1:0] spec_miss,
 
     // Kill events
-    output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_read,
-    output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_write,
-    output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_group,
-    output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_miss
+    output wire [  $clog2(ISSUE_WIDTH+1)-1:0] perf_kill_read,
+    output wire [  $clog2(ISSUE_WIDTH+1)-1:0] perf_kill_write,
+    output wire [  $clog2(ISSUE_WIDTH+1)-1:0] perf_kill_group,
+    output wire [$clog2(2*ISSUE_WIDTH+1)-1:0] perf_kill_miss
 );
 
   `include "pyr_defs.vh"
@@ -451,24 +451,20 @@ module pyr_repair #(
   reg [COUNT_BITS-1:0] perf_kill_read_reg;
   reg [COUNT_BITS-1:0] perf_kill_write_reg;
   reg [COUNT_BITS-1:0] perf_kill_group_reg;
-  reg [COUNT_BITS-1:0] perf_kill_miss_reg;
+  reg [COUNT_BITS:0] perf_kill_miss_reg;
 
-  // A miss can kill both stages, up to twice the issue width, so the count
-  // saturates rather than wrap.
-  wire [COUNT_BITS:0] miss_total = {1'b0, count_ones(
-      kill_miss_read
-  )} + {1'b0, count_ones(
-      kill_miss_arb
-  )};
-  wire [COUNT_BITS-1:0] miss_count =
-      miss_total[COUNT_BITS] ? {COUNT_BITS{1'b1}} : miss_total[COUNT_BITS-1:0];
+  // A miss can kill in both stages, up to twice the issue width, which is why
+  // its count is one bit wider than the others
+  wire [COUNT_BITS-1:0] miss_read_count = count_ones(kill_miss_read);
+  wire [COUNT_BITS-1:0] miss_arb_count = count_ones(kill_miss_arb);
+  wire [COUNT_BITS:0] miss_count = {1'b0, miss_read_count} + {1'b0, miss_arb_count};
 
   always @(posedge clk) begin
     if (rst) begin
       perf_kill_read_reg  <= {COUNT_BITS{1'b0}};
       perf_kill_write_reg <= {COUNT_BITS{1'b0}};
       perf_kill_group_reg <= {COUNT_BITS{1'b0}};
-      perf_kill_miss_reg  <= {COUNT_BITS{1'b0}};
+      perf_kill_miss_reg  <= {(COUNT_BITS + 1) {1'b0}};
     end else begin
       perf_kill_read_reg  <= count_ones(kill_read);
       perf_kill_write_reg <= count_ones(kill_write);

@@ -83,7 +83,7 @@ module pyr_top #(
     output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_read,
     output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_write,
     output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_group,
-    output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_miss,
+    output wire [$clog2(2*ISSUE_WIDTH+1)-1:0] perf_kill_miss,
     output wire perf_guard
 );
 
