@@ -115,7 +115,7 @@ module pyr_formal_top #(
   wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_read;
   wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_write;
   wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_group;
-  wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_miss;
+  wire [$clog2(2*ISSUE_WIDTH+1)-1:0] perf_kill_miss;
   wire perf_guard;
 
   pyr_top #(

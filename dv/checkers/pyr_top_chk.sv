@@ -57,7 +57,7 @@ module pyr_top_chk #(
     input wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_read,
     input wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_write,
     input wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_group,
-    input wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_miss,
+    input wire [$clog2(2*ISSUE_WIDTH+1)-1:0] perf_kill_miss,
     input wire perf_guard
 );
 
@@ -93,7 +93,7 @@ module pyr_top_chk #(
   end
 
   // Event counts, all of which stay zero in reset
-  logic [5*COUNT_BITS:0] perf_events;
+  logic [5*COUNT_BITS+1:0] perf_events;
 
   assign perf_events = {
     perf_selected, perf_kill_read, perf_kill_write, perf_kill_group, perf_kill_miss, perf_guard

@@ -61,6 +61,6 @@ interface pyr_tb_if (
   logic [ 3:0] perf_kill_read;
   logic [ 3:0] perf_kill_write;
   logic [ 3:0] perf_kill_group;
-  logic [ 3:0] perf_kill_miss;
+  logic [ 4:0] perf_kill_miss;
   logic        perf_guard;
 endinterface

@@ -75,7 +75,7 @@ module pyr_tb_top #(
   wire [COUNT_BITS-1:0] perf_kill_read;
   wire [COUNT_BITS-1:0] perf_kill_write;
   wire [COUNT_BITS-1:0] perf_kill_group;
-  wire [COUNT_BITS-1:0] perf_kill_miss;
+  wire [COUNT_BITS:0] perf_kill_miss;
 
   // Slice the bundle per slot
   genvar p;
@@ -151,7 +151,7 @@ module pyr_tb_top #(
   assign tb.perf_kill_read  = 4'(perf_kill_read);
   assign tb.perf_kill_write = 4'(perf_kill_write);
   assign tb.perf_kill_group = 4'(perf_kill_group);
-  assign tb.perf_kill_miss  = 4'(perf_kill_miss);
+  assign tb.perf_kill_miss  = 5'(perf_kill_miss);
 
   pyr_top #(
       .THREADS(THREADS),

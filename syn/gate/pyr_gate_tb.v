@@ -96,7 +96,7 @@ module pyr_gate_tb;
   wire [COUNT_BITS-1:0] perf_kill_read;
   wire [COUNT_BITS-1:0] perf_kill_write;
   wire [COUNT_BITS-1:0] perf_kill_group;
-  wire [COUNT_BITS-1:0] perf_kill_miss;
+  wire [COUNT_BITS:0] perf_kill_miss;
   wire perf_guard;
 
   pyr_top dut (
