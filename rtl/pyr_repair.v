@@ -32,6 +32,7 @@ module pyr_repair #(
     input wire [ISSUE_WIDTH-1:0] ar_dest_valid,
     input wire [ISSUE_WIDTH-1:0] ar_two_beat,
     input wire [ISSUE_WIDTH*4*pyr_load_ports(PORT_CLASSES)-1:0] ar_spec,
+    input wire [ISSUE_WIDTH-1:0] ar_dropped,
 
     // Read stage
     input wire [ISSUE_WIDTH-1:0] rd_valid,
@@ -152,27 +153,8 @@ module pyr_repair #(
     end
   endfunction
 
-  // Keep the flush for the group selected in its cycle
-  reg flush_valid_reg;
-  reg [THREAD_BITS-1:0] flush_thread_reg;
-  reg [ROB_BITS-1:0] flush_rob_reg;
-
-  always @(posedge clk) begin
-    if (rst) begin
-      flush_valid_reg <= 1'b0;
-    end else begin
-      flush_valid_reg <= s_flush_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    flush_thread_reg <= s_flush_thread;
-    flush_rob_reg <= s_flush_rob;
-  end
-
-  // Compare both stages with the flush, and arbitration also with the last one
+  // Compare both stages with the flush of this cycle
   wire [ISSUE_WIDTH-1:0] ar_flush_match;
-  wire [ISSUE_WIDTH-1:0] ar_flush_late;
   wire [ISSUE_WIDTH-1:0] rd_flush_match;
 
   pyr_flush #(
@@ -226,36 +208,6 @@ module pyr_repair #(
       .GUARD_KILLS(GUARD_KILLS),
       .GUARD_WAIT(GUARD_WAIT),
       .ITEMS(ISSUE_WIDTH)
-  ) u_ar_flush_late (
-      .flush_valid(flush_valid_reg),
-      .flush_thread(flush_thread_reg),
-      .flush_rob(flush_rob_reg),
-      .item_thread(ar_thread),
-      .item_rob(ar_rob),
-      .item_flush(ar_flush_late)
-  );
-
-  pyr_flush #(
-      .THREADS(THREADS),
-      .PREGS(PREGS),
-      .BANKS(BANKS),
-      .READ_PORTS(READ_PORTS),
-      .WRITE_PORTS(WRITE_PORTS),
-      .ISSUE_WIDTH(ISSUE_WIDTH),
-      .DATA_BITS(DATA_BITS),
-      .IQ_ENTRIES(IQ_ENTRIES),
-      .IQ_THREAD_CAP(IQ_THREAD_CAP),
-      .LAT_ALU(LAT_ALU),
-      .LAT_MUL(LAT_MUL),
-      .LAT_LOAD(LAT_LOAD),
-      .BYPASS_SKIP(BYPASS_SKIP),
-      .READ_SHARE(READ_SHARE),
-      .PORT_CLASSES(PORT_CLASSES),
-      .ROB_BITS(ROB_BITS),
-      .OP_BITS(OP_BITS),
-      .GUARD_KILLS(GUARD_KILLS),
-      .GUARD_WAIT(GUARD_WAIT),
-      .ITEMS(ISSUE_WIDTH)
   ) u_rd_flush (
       .flush_valid(s_flush_valid),
       .flush_thread(s_flush_thread),
@@ -265,7 +217,9 @@ module pyr_repair #(
       .item_flush(rd_flush_match)
   );
 
-  assign ar_flush = ar_valid & (ar_flush_match | ar_flush_late);
+  // Add the micro-ops that the scheduler found removed by the flush of their
+  // select cycle
+  assign ar_flush = (ar_valid & ar_flush_match) | ar_dropped;
   assign rd_flush = rd_valid & rd_flush_match;
 
   // Kill conflicts, the following group and misses
@@ -290,13 +244,14 @@ module pyr_repair #(
     end
   endgenerate
 
-  // A micro-op removed by the flush of its select cycle is also marked killed,
-  // so that it takes no part in arbitration. Its broadcasts are not withdrawn
-  // here, because every micro-op they woke is removed by the same flush.
+  // A micro-op removed by the flush of its select cycle (ar_dropped, from the
+  // scheduler's registered copy of that flush) is also marked killed, so that
+  // it takes no part in arbitration. Its broadcasts are not withdrawn here,
+  // because every micro-op they woke is removed by the same flush.
   wire [ISSUE_WIDTH-1:0] ar_repair = ar_valid & ({ISSUE_WIDTH{any_conflict}} | ar_miss);
 
   assign rd_kill = rd_valid & (rd_conflict | rd_miss);
-  assign ar_kill = ar_repair | (ar_valid & ar_flush_late);
+  assign ar_kill = ar_repair | ar_dropped;
   assign rd_pass = rd_valid & rd_last & ~rd_kill;
 
   // Withdraw or cancel the broadcasts of killed micro-ops

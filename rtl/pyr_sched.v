@@ -85,6 +85,7 @@ module pyr_sched #(
     output wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] ar_spec,
     output wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] ar_spec_self,
     output wire [ISSUE_WIDTH*ISSUE_WIDTH-1:0] ar_older,
+    output wire [ISSUE_WIDTH-1:0] ar_dropped,
 
     // Read stage
     input wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] rd_entry,
@@ -438,7 +439,8 @@ module pyr_sched #(
       .item_flush(ar_removed)
   );
 
-  wire [ISSUE_WIDTH-1:0] ar_dropped = ar_valid_reg & ar_removed;
+  // Share it with the repair, which drops these micro-ops in arbitration
+  assign ar_dropped = ar_valid_reg & ar_removed;
 
   // Port limits from earlier selections. A micro-op dropped in arbitration
   // gives back its result cycle and second read beat at once, or its port

@@ -263,6 +263,7 @@ module pyr_top #(
   wire [OPERANDS*BANK_PORT_BITS-1:0] rd_slot_port;
 
   // Repair
+  wire [ISSUE_WIDTH-1:0] ar_dropped;
   wire [ISSUE_WIDTH-1:0] ar_kill;
   wire [ISSUE_WIDTH-1:0] ar_flush;
   wire [ISSUE_WIDTH-1:0] rd_kill;
@@ -347,6 +348,7 @@ module pyr_top #(
       .ar_kill(ar_kill),
       .rd_kill(rd_kill),
       .rd_pass(rd_pass),
+      .rd_flush(rd_flush),
       .rd_entry(rd_entry),
       .disp_write(disp_write),
       .disp_entry(disp_entry),
@@ -443,6 +445,7 @@ module pyr_top #(
       .ar_spec(ar_spec),
       .ar_spec_self(ar_spec_self),
       .ar_older(ar_older),
+      .ar_dropped(ar_dropped),
       .rd_entry(rd_entry),
       .ar_kill(ar_kill),
       .rd_kill(rd_kill),
@@ -622,6 +625,7 @@ module pyr_top #(
       .ar_dest_valid(ar_dest_valid),
       .ar_two_beat(ar_two_beat),
       .ar_spec(ar_spec),
+      .ar_dropped(ar_dropped),
       .rd_valid(rd_valid),
       .rd_last(rd_last),
       .rd_thread(rd_thread),
