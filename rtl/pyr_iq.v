@@ -53,6 +53,7 @@ module pyr_iq #(
     input wire [ISSUE_WIDTH-1:0] ar_kill,
     input wire [ISSUE_WIDTH-1:0] rd_kill,
     input wire [ISSUE_WIDTH-1:0] rd_pass,
+    input wire [ISSUE_WIDTH-1:0] rd_flush,
     input wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] rd_entry,
 
     // Allocation and entry contents to pyr_sched
@@ -503,7 +504,7 @@ module pyr_iq #(
   end
 
   // Update the entry states
-  wire [IQ_ENTRIES-1:0] flushed = valid_reg & entry_flush_match & ~release_vec;
+  wire [IQ_ENTRIES-1:0] flushed = valid_reg & entry_flush_match;
   wire [IQ_ENTRIES-1:0] stay = valid_reg & ~release_vec & ~flushed;
   wire [IQ_ENTRIES-1:0] valid_next = stay | alloc;
   wire [IQ_ENTRIES-1:0] window_next = stay & ((window_reg & ~return_vec) | sel_grant);
@@ -525,8 +526,13 @@ module pyr_iq #(
   end
 
   // Count allocations and releases by thread and port
+  //
+  // A micro-op that passes the read stage in the cycle a flush removes it is
+  // counted among the flushed entries only. Counting its release as well
+  // would free its entry twice in the occupancy counts.
+  wire [ISSUE_WIDTH-1:0] released = rd_pass & ~rd_flush;
   wire [COUNT_BITS-1:0] alloc_total = count_slots(disp_write);
-  wire [COUNT_BITS-1:0] release_total = count_slots(rd_pass);
+  wire [COUNT_BITS-1:0] release_total = count_slots(released);
   wire [THREADS*COUNT_BITS-1:0] alloc_thread;
   wire [THREADS*COUNT_BITS-1:0] release_thread;
   wire [ISSUE_WIDTH*COUNT_BITS-1:0] alloc_port;
@@ -547,7 +553,7 @@ module pyr_iq #(
         for (slot = 0; slot < ISSUE_WIDTH; slot = slot + 1) begin
           alloc_here[slot] = disp_write[slot]
               && (s_disp_thread[slot*THREAD_BITS+:THREAD_BITS] == t[THREAD_BITS-1:0]);
-          release_here[slot] = rd_pass[slot]
+          release_here[slot] = released[slot]
               && (pass_thread[slot*THREAD_BITS+:THREAD_BITS] == t[THREAD_BITS-1:0]);
         end
       end
@@ -620,7 +626,7 @@ module pyr_iq #(
 
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port_next
       wire [OCCUPANCY_BITS-1:0] base = port_count_reg[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]
-          - {{(OCCUPANCY_BITS - 1) {1'b0}}, rd_pass[p]}
+          - {{(OCCUPANCY_BITS - 1) {1'b0}}, released[p]}
           - flushed_port[p*OCCUPANCY_BITS+:OCCUPANCY_BITS];
 
       assign port_count_next[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
