@@ -107,8 +107,8 @@ k of bank b. Widths are the names of ``pyr_defs.vh``.
 
 Issue group (``pyr_sched`` to ``pyr_arb``, ``pyr_repair``, ``pyr_byp``)
    The issue-group register, valid in the arbitration cycle. A micro-op that
-   the flush of its select cycle removes is still in it, and ``pyr_repair``
-   drops it with ``ar_flush``.
+   the flush of its select cycle removes is still in it, ``pyr_sched`` marks
+   it in ``ar_dropped``, and ``pyr_repair`` drops it with ``ar_flush``.
 
    .. list-table::
       :header-rows: 1
@@ -143,6 +143,10 @@ Issue group (``pyr_sched`` to ``pyr_arb``, ``pyr_repair``, ``pyr_byp``)
       * - ``ar_older``
         - W*W
         - bit ``i*W+j``: the micro-op of port i is older than that of port j
+      * - ``ar_dropped``
+        - W
+        - the micro-op was removed by the flush of its select cycle (to
+          ``pyr_repair`` only)
 
 Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
    Registers of the read stage, valid in the read cycle. A two-beat read is
@@ -210,7 +214,7 @@ Repair (``pyr_repair`` to the others)
       * - ``rd_pass``
         - W
         - the read-stage micro-op leaves for its issue port; its entry is
-          released
+          released, even when ``rd_flush`` is also set
       * - ``wake_withdraw``
         - W*WAKE_AGES
         - bit ``p*WAKE_AGES + a - 1``: clear every source, and every recent
@@ -284,12 +288,22 @@ Flushes in arbitration
 
 A micro-op of a flushed thread can meet the flush in arbitration in two ways.
 One selected in the flush cycle enters the issue-group register and is dropped
-in the next cycle, using a registered copy of the flush. ``pyr_repair`` sets
-both ``ar_flush`` and ``ar_kill`` for it, so it takes no read port or write
-slot and causes no kill. One that is already in arbitration when the flush
-arrives is removed in that cycle, but it still counts in that cycle's read
-port and write slot ranking, which keeps the flush compare off the ranking
-paths. Its write claim is not kept and it never enters the read stage.
+in the next cycle. ``pyr_sched`` compares the issue group with its registered
+copy of the flush, which it also uses for its pending broadcasts, and passes
+the result to ``pyr_repair`` as ``ar_dropped``. This is the block's only
+compare against the registered flush, and both operands are registers of
+``pyr_sched``, so it starts at the clock edge. ``pyr_repair`` sets both
+``ar_flush`` and ``ar_kill`` for a dropped micro-op, so it takes no read port
+or write slot and causes no kill. One that is already in arbitration when the
+flush arrives is removed in that cycle, but it still counts in that cycle's
+read port and write slot ranking, which keeps the flush compare off the
+ranking paths. Its write claim is not kept and it never enters the read stage.
+
+A micro-op in its last read cycle can pass (``rd_pass``) in the cycle a flush
+removes it, because ``rd_pass`` ignores that flush. ``pyr_iq`` frees the entry
+once and counts it as a release only. The flushed entries whose release is
+made in the same cycle are left out of the flushed counts of the queue, the
+thread and the port, so the late flush compare stays off the release counts.
 
 Select cycle
 ------------

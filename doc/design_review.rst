@@ -145,11 +145,10 @@ Flush timing change
 
 To take the flush off the wakeup-select loop, select no longer sees the flush
 of its own cycle, and a micro-op of the flushed thread selected in that cycle
-is dropped in arbitration one cycle later. Kills and withdrawals are to come
+is dropped in arbitration one cycle later. Kills and withdrawals come
 from registered state only. The change was reviewed in the same way, from the
-requirements, the architecture and the change alone. Its rows say which fix is
-in the design and which is still open (open rows are in the known issues of
-the README).
+requirements, the architecture and the change alone, and each row gives the
+fix now in the design.
 
 .. list-table::
    :header-rows: 1
@@ -178,9 +177,9 @@ the README).
        same cycle's flush removes is both freed and released, and the
        occupancy counts drift until dispatch ready stays low.
      - hang
-     - Open. Releases and kills still look at the flush of their own cycle,
-       so the case does not arise yet, and the flush path into the kill logic
-       stays (README known issues).
+     - ``pyr_iq`` frees the entry of a micro-op with both ``rd_pass`` and
+       ``rd_flush`` once, counts it as a release and leaves it out of the
+       flushed counts.
      - ``flush_release_count``
    * - A dropped micro-op in arbitration is killed there as following group or
        by a miss, while its entry is reallocated.

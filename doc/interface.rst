@@ -105,8 +105,8 @@ order, and this numbering indexes the load resolution port.
 
 In the tables below, W is ``ISSUE_WIDTH``, T is ``THREADS``, D is
 ``DATA_BITS``, G is ``$clog2(PREGS)``, R is ``ROB_BITS``, O is ``OP_BITS``,
-H is ``$clog2(THREADS)`` (1 when ``THREADS`` is 1), N is the number of load
-ports and C is ``$clog2(W+1)``. A field of slot or port *p* occupies bits
+H is ``$clog2(THREADS)`` (1 when ``THREADS`` is 1) and N is the number of
+load ports. A field of slot or port *p* occupies bits
 ``[p*F +: F]`` of its vector, where F is the field width.
 
 Ports
@@ -261,37 +261,38 @@ Ports
      - which micro-op
    * - ``perf_selected``
      - out
-     - C
-     - micro-ops selected, including those the flush of the same cycle removes
+     - ``$clog2(W+1)``
+     - micro-ops selected, including those the flush of the same cycle
+       removes, at most W
    * - ``perf_kill_read``
      - out
-     - C
-     - killed for a read port conflict
+     - ``$clog2(W+1)``
+     - killed for a read port conflict, at most W
    * - ``perf_kill_write``
      - out
-     - C
-     - killed for a write slot conflict
+     - ``$clog2(W+1)``
+     - killed for a write slot conflict, at most W
    * - ``perf_kill_group``
      - out
-     - C
-     - killed as the group following a conflict
+     - ``$clog2(W+1)``
+     - killed as the group following a conflict, at most W
    * - ``perf_kill_miss``
      - out
-     - C+1
-     - killed for a load miss
+     - ``$clog2(2*W+1)``
+     - killed for a load miss, at most 2W (a whole group in arbitration and
+       another in the read stage)
    * - ``perf_guard``
      - out
      - 1
      - the progress guard holds select
 
-Every ``perf_`` output counts the events of the previous cycle. A micro-op
-killed for several reasons in one cycle is counted once, under the first of
-read, write, group and miss that applies. Read, write and group kills number
-at most W in a cycle. A miss can kill micro-ops in two stages at once, up to
-2W, which is why ``perf_kill_miss`` is one bit wider. Kills are counted in the cycle they are applied, which is the read
-cycle of a conflicting micro-op, the arbitration cycle of a following group,
-and either cycle for a micro-op that carries a missed load's bit. The counts
-appear on the outputs one cycle later.
+Every ``perf_`` output counts the events of the previous cycle, and each is
+wide enough for the largest count one cycle can give, so none saturates. A
+micro-op killed for several reasons in one cycle is counted once, under the
+first of read, write, group and miss that applies. Kills are counted in the
+cycle they are applied, which is the read cycle of a conflicting micro-op, the
+arbitration cycle of a following group, and either cycle for a micro-op that
+carries a missed load's bit. The counts appear on the outputs one cycle later.
 
 Timing
 ------
@@ -404,10 +405,15 @@ X + ``LAT_LOAD``. A missed load completes when its fill is written, on the fill
 completion lane. A hit or miss presented for a load that the block has removed
 is ignored.
 
-A load whose resolution is missing (``s_ldres_valid[n]`` low at
-X + ``LAT_LOAD`` - 2) is taken as a hit. Its dependents are not killed, its
-speculation slot is freed, and its value is then expected on the result lane
-at X + ``LAT_LOAD``, so the load unit must not offer a fill for it.
+A load unit that leaves out the resolution of a live load
+(``s_ldres_valid[n]`` low at X + ``LAT_LOAD`` - 2) breaks this rule, and the
+block recovers as if the load had hit. Its dependents are not killed, its
+speculation slot is freed in the cycle a resolution would have been applied,
+and it completes from its result lane at X + ``LAT_LOAD`` like any hit, unless
+a flush removes it first. It never leaves a consumer waiting on a speculation
+bit and never keeps its slot, so later loads on that port resolve normally.
+The load unit must then present the value on the result lane and must not
+offer a fill for that load.
 
 A fill is taken in a cycle where ``s_fill_valid`` and ``s_fill_ready`` are both
 high. The block takes at most one fill per cycle and keeps up to two, oldest

@@ -53,7 +53,6 @@ module pyr_iq #(
     input wire [ISSUE_WIDTH-1:0] ar_kill,
     input wire [ISSUE_WIDTH-1:0] rd_kill,
     input wire [ISSUE_WIDTH-1:0] rd_pass,
-    input wire [ISSUE_WIDTH-1:0] rd_flush,
     input wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] rd_entry,
 
     // Allocation and entry contents to pyr_sched
@@ -123,11 +122,11 @@ module pyr_iq #(
     end
   endfunction
 
-  // Count the set bits of a slot vector as a one-hot value
+  // Count the set bits of a slot vector as a thermometer code
   //
-  // A bitonic network of AND and OR gates sorts the bits, which gives the
-  // count as a thermometer code in log-squared depth.
-  function [ISSUE_WIDTH-1:0] count_onehot;
+  // A bitonic network of AND and OR gates sorts the bits in log-squared
+  // depth. Bit x of the result is set when at least x + 1 bits are set.
+  function [ISSUE_WIDTH-1:0] count_at_least;
     input [ISSUE_WIDTH-1:0] bits;
     reg [SORT_WIDTH-1:0] sorted;
     reg low;
@@ -157,8 +156,21 @@ module pyr_iq #(
         end
       end
       for (value = 0; value < ISSUE_WIDTH; value = value + 1) begin
-        count_onehot[value] = ((value == 0) ? 1'b1 : sorted[SORT_WIDTH-value])
-            & ~sorted[SORT_WIDTH-1-value];
+        count_at_least[value] = sorted[SORT_WIDTH-1-value];
+      end
+    end
+  endfunction
+
+  // Count the set bits of a slot vector as a one-hot value, up to W - 1
+  function [ISSUE_WIDTH-1:0] count_onehot;
+    input [ISSUE_WIDTH-1:0] bits;
+    reg [ISSUE_WIDTH-1:0] reaches;
+    integer value;
+    begin
+      reaches = count_at_least(bits);
+      count_onehot[0] = ~reaches[0];
+      for (value = 1; value < ISSUE_WIDTH; value = value + 1) begin
+        count_onehot[value] = reaches[value-1] & ~reaches[value];
       end
     end
   endfunction
@@ -232,6 +244,7 @@ module pyr_iq #(
   genvar s;
   genvar t;
   genvar p;
+  genvar v;
 
   // Rank the free entries from registered state
   //
@@ -504,19 +517,29 @@ module pyr_iq #(
   end
 
   // Update the entry states
-  wire [IQ_ENTRIES-1:0] flushed = valid_reg & entry_flush_match;
+  //
+  // A micro-op can pass its read stage in the cycle a flush removes it,
+  // because rd_pass ignores that flush. Its entry is freed once and counted
+  // as a release only, so it is left out of the flushed entries.
+  wire [IQ_ENTRIES-1:0] flushed = valid_reg & entry_flush_match & ~release_vec;
   wire [IQ_ENTRIES-1:0] stay = valid_reg & ~release_vec & ~flushed;
   wire [IQ_ENTRIES-1:0] valid_next = stay | alloc;
   wire [IQ_ENTRIES-1:0] window_next = stay & ((window_reg & ~return_vec) | sel_grant);
+
+  // Keep the waiting state in its own register. The valid bits fan out
+  // across the free-entry ranking, and the scheduler needs this early.
+  reg [IQ_ENTRIES-1:0] waiting_reg;
 
   always @(posedge clk) begin
     if (rst) begin
       valid_reg   <= {IQ_ENTRIES{1'b0}};
       window_reg  <= {IQ_ENTRIES{1'b0}};
+      waiting_reg <= {IQ_ENTRIES{1'b0}};
       flushed_reg <= {IQ_ENTRIES{1'b0}};
     end else begin
       valid_reg   <= valid_next;
       window_reg  <= window_next;
+      waiting_reg <= valid_next & ~window_next;
       flushed_reg <= flushed;
     end
   end
@@ -526,16 +549,11 @@ module pyr_iq #(
   end
 
   // Count allocations and releases by thread and port
-  //
-  // A micro-op that passes the read stage in the cycle a flush removes it is
-  // counted among the flushed entries only. Counting its release as well
-  // would free its entry twice in the occupancy counts.
-  wire [ISSUE_WIDTH-1:0] released = rd_pass & ~rd_flush;
   wire [COUNT_BITS-1:0] alloc_total = count_slots(disp_write);
-  wire [COUNT_BITS-1:0] release_total = count_slots(released);
+  wire [COUNT_BITS-1:0] release_total = count_slots(rd_pass);
   wire [THREADS*COUNT_BITS-1:0] alloc_thread;
   wire [THREADS*COUNT_BITS-1:0] release_thread;
-  wire [ISSUE_WIDTH*COUNT_BITS-1:0] alloc_port;
+  wire [ISSUE_WIDTH*ISSUE_WIDTH-1:0] alloc_port;
   wire [ISSUE_WIDTH*THREAD_BITS-1:0] pass_thread;
 
   generate
@@ -553,7 +571,7 @@ module pyr_iq #(
         for (slot = 0; slot < ISSUE_WIDTH; slot = slot + 1) begin
           alloc_here[slot] = disp_write[slot]
               && (s_disp_thread[slot*THREAD_BITS+:THREAD_BITS] == t[THREAD_BITS-1:0]);
-          release_here[slot] = released[slot]
+          release_here[slot] = rd_pass[slot]
               && (pass_thread[slot*THREAD_BITS+:THREAD_BITS] == t[THREAD_BITS-1:0]);
         end
       end
@@ -573,7 +591,7 @@ module pyr_iq #(
         end
       end
 
-      assign alloc_port[p*COUNT_BITS+:COUNT_BITS] = count_slots(alloc_here);
+      assign alloc_port[p*ISSUE_WIDTH+:ISSUE_WIDTH] = count_at_least(alloc_here);
     end
   endgenerate
 
@@ -624,13 +642,35 @@ module pyr_iq #(
           & (thread_count_next[t*OCCUPANCY_BITS+:OCCUPANCY_BITS] <= READY_ENTRIES);
     end
 
+    // The port of a slot is bound late in the dispatch cycle, so every sum
+    // of the base and an allocation count is formed ahead of it and the
+    // count only selects one
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_port_next
       wire [OCCUPANCY_BITS-1:0] base = port_count_reg[p*OCCUPANCY_BITS+:OCCUPANCY_BITS]
-          - {{(OCCUPANCY_BITS - 1) {1'b0}}, released[p]}
+          - {{(OCCUPANCY_BITS - 1) {1'b0}}, rd_pass[p]}
           - flushed_port[p*OCCUPANCY_BITS+:OCCUPANCY_BITS];
+      wire [ISSUE_WIDTH+1:0] reaches = {1'b0, alloc_port[p*ISSUE_WIDTH+:ISSUE_WIDTH], 1'b1};
+      wire [(ISSUE_WIDTH+1)*OCCUPANCY_BITS-1:0] choice;
 
-      assign port_count_next[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
-          base + {{(OCCUPANCY_BITS - COUNT_BITS) {1'b0}}, alloc_port[p*COUNT_BITS+:COUNT_BITS]};
+      for (v = 0; v <= ISSUE_WIDTH; v = v + 1) begin : g_sum
+        localparam [OCCUPANCY_BITS-1:0] ADDED = v;
+        wire [OCCUPANCY_BITS-1:0] sum = base + ADDED;
+
+        assign choice[v*OCCUPANCY_BITS+:OCCUPANCY_BITS] =
+            {OCCUPANCY_BITS{reaches[v] & ~reaches[v+1]}} & sum;
+      end
+
+      reg [OCCUPANCY_BITS-1:0] next;
+      integer value;
+
+      always @(*) begin
+        next = {OCCUPANCY_BITS{1'b0}};
+        for (value = 0; value <= ISSUE_WIDTH; value = value + 1) begin
+          next = next | choice[value*OCCUPANCY_BITS+:OCCUPANCY_BITS];
+        end
+      end
+
+      assign port_count_next[p*OCCUPANCY_BITS+:OCCUPANCY_BITS] = next;
     end
   endgenerate
 
@@ -654,7 +694,7 @@ module pyr_iq #(
 
   // Outputs
   assign entry_valid = valid_reg;
-  assign entry_waiting = valid_reg & ~window_reg;
+  assign entry_waiting = waiting_reg;
   assign entry_flush = valid_reg & entry_flush_match;
   assign port_count = port_count_reg;
 

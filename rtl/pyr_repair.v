@@ -230,9 +230,10 @@ module pyr_repair #(
   reg [SPEC_BITS-1:0] spec_hit_reg;
   reg [SPEC_BITS-1:0] spec_miss_reg;
 
-  // Conflict bits are only ever set for micro-ops in the read stage
+  // Conflict bits are only ever set for micro-ops in the read stage. They
+  // arrive late, so the following group is found in one flat reduction.
   wire [ISSUE_WIDTH-1:0] rd_conflict = rd_conflict_read | rd_conflict_write;
-  wire any_conflict = |rd_conflict;
+  wire any_conflict = |{rd_conflict_read, rd_conflict_write};
   wire [ISSUE_WIDTH-1:0] rd_miss;
   wire [ISSUE_WIDTH-1:0] ar_miss;
 
@@ -248,7 +249,9 @@ module pyr_repair #(
   // scheduler's registered copy of that flush) is also marked killed, so that
   // it takes no part in arbitration. Its broadcasts are not withdrawn here,
   // because every micro-op they woke is removed by the same flush.
-  wire [ISSUE_WIDTH-1:0] ar_repair = ar_valid & ({ISSUE_WIDTH{any_conflict}} | ar_miss);
+  wire [ISSUE_WIDTH-1:0] ar_hit = {ISSUE_WIDTH{any_conflict}} | ar_miss;
+  wire [ISSUE_WIDTH-1:0] ar_repair = ar_valid & ar_hit;
+  wire [ISSUE_WIDTH-1:0] ar_writer = ar_valid & ar_dest_valid;
 
   assign rd_kill = rd_valid & (rd_conflict | rd_miss);
   assign ar_kill = ar_repair | ar_dropped;
@@ -259,7 +262,7 @@ module pyr_repair #(
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_broadcast
       wire [CLASS_BITS-1:0] ar_class_code = port_class(i, ar_class[i*CLASS_BITS+:CLASS_BITS]);
       wire [CLASS_BITS-1:0] rd_class_code = port_class(i, rd_class[i*CLASS_BITS+:CLASS_BITS]);
-      wire ar_broadcast_killed = ar_repair[i] & ar_dest_valid[i];
+      wire ar_broadcast_killed = ar_hit[i] & ar_writer[i];
       wire rd_broadcast_killed = rd_kill[i] & rd_dest_valid[i];
       wire ar_beats = (TWO_BEAT != 0) & ar_two_beat[i];
       wire rd_beats = (TWO_BEAT != 0) & rd_two_beat[i];

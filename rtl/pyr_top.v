@@ -348,7 +348,6 @@ module pyr_top #(
       .ar_kill(ar_kill),
       .rd_kill(rd_kill),
       .rd_pass(rd_pass),
-      .rd_flush(rd_flush),
       .rd_entry(rd_entry),
       .disp_write(disp_write),
       .disp_entry(disp_entry),

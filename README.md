@@ -178,26 +178,6 @@ its reason.
   and its time on 2 cores has not been measured. Verilator needs several
   minutes to build each of the five 6- and 8-wide models, and the test runner
   builds two models at a time.
-- A hit or miss that the load unit fails to present for a live load is dropped
-  without an error. The consumers of such a load keep its speculation bit, and
-  a later load that misses in the same slot clears their source for good, so
-  they hang. The `missing_resolution` test shows the hang and fails. The port
-  checker reports a missing resolution as a protocol error in every other test.
-- `perf_kill_miss` saturates when a miss kills more than 2^C - 1 micro-ops in
-  one cycle (C is `$clog2(ISSUE_WIDTH + 1)`). The `miss_kill_count` test kills
-  2W micro-ops in one cycle on the default and t2b8 builds and fails on it.
-- A review of the flush timing change found cases that the repair and queue
-  logic must still handle: a broadcast due in the cycle after the flush from a
-  dropped micro-op (a two-beat ALU micro-op or a latency-2 class), a release
-  of a read-stage micro-op that the same cycle's flush removes once kills and
-  releases stop looking at the flush, kills of dropped micro-ops, port counts,
-  the speculation slot of a dropped load, and event counts. The
-  `flush_drop_*`, `flush_release_count`, `flush_port_counts`,
-  `flush_load_at_select` and `flush_perf_counts` tests cover them and pass.
-  One case stays open, because kills and releases in `pyr_repair` still look
-  at the flush of their own cycle: once they stop (to take the flush path off
-  the loop), a read-stage micro-op that the same flush removes must not be
-  released as well (`doc/design_review.rst`, Flush timing change).
 - `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
   each step, and no test comes near it. The longest wait measured was 73
   cycles (`guard_flush default iris`, before this release). The bound relies on
