@@ -102,7 +102,9 @@ A clean-clone `bash .ci/run` of this release, with an empty HOME on an
 8-core machine, ended with lint and elaboration clean on every build and
 `105 passed, 0 failed, 3 known` in `make test` (55 top-level tests over the
 seven builds, and the unit tests of `pyr_arb`, `pyr_sched` and the reference
-model), in 19 minutes. The three known failures are listed below.
+model), in 19 minutes. Its three known failures (`missing_resolution` on the
+default build and `miss_kill_count` on the default and t2b8 builds) have
+since been fixed and pass.
 
 The reference model checks every operand delivered, every completion and,
 through a write monitor bound at the register file's write lanes, every write
@@ -117,11 +119,15 @@ Timing at 384 MHz (2,604 ps, slow corner, before placement):
 | `make synth UNIT=pyr_sched`, this scheduler (age matrix 85,883, broadcast 51,443, wake 63,115) | 253,974 | -266 ps | dispatch port binding (`port_count`, `s_flush_rob` to `disp_port`) |
 | the same run, every path but the binding | | +213 ps | source ready bits (+237 ps) and speculation bits (+213 ps) from `wake_withdraw` |
 | `make synth UNIT=pyr_arb` | 28,590 | -208 ps | `ar_flush` (budgeted at 55% of the period) into the read-stage bank enables and conflict flags |
-| `make synth UNIT=pyr_repair` | 1,933 | -793 ps | `s_flush_rob` through the kill logic to `bcast_cancel` and `wake_withdraw` |
+| `make synth UNIT=pyr_repair` | 1,325 | -178 ps | `rd_conflict_read` (from the read-stage register of `pyr_arb`, budgeted at 20% of the period) through the following-group kill to `wake_withdraw` and `bcast_cancel` (due at 25%) |
+| `make synth UNIT=pyr_iq` | 54,784 | -33 ps | `s_flush_rob` through the flush compare of the dispatch slots to `disp_write` |
+| `make synth UNIT=pyr_sched_bind` | 6,209 | -89 ps | `s_flush_rob` through the flush compare of the dispatch slots to `disp_port` of the top slot |
 
 The unit run takes the repair outputs (`wake_withdraw`, `spec_miss` and the
-kill vectors) as arriving at 25% of the period, which `pyr_repair` does not
-yet deliver. The full block has not been synthesized with this scheduler.
+kill vectors) as arriving at 25% of the period. `pyr_repair` no longer looks
+at the flush for them, but its inputs from the issue-group and read-stage
+registers arrive at 20%, so every path through it has at most 130 ps. The
+full block has not been synthesized with this scheduler.
 `make elab` on the default build went from 858 s to 229 s with the per-entry
 generate blocks of the scheduler (both on a loaded machine).
 
@@ -152,13 +158,14 @@ its reason.
 - Full-size timing is not closed. The scheduler's wakeup-select loop meets
   384 MHz alone with 213 ps of slack, short of the 10% margin aimed for, and
   only if `pyr_repair` delivers its kill vectors and withdrawals at 25% of the
-  period. `pyr_repair` still derives them from the flush of the same cycle, so
-  the path from `s_flush_rob` through the kill logic into the source ready
-  bits remains in the block. The dispatch port binding misses by 266 ps in the
-  `pyr_sched` unit run, `pyr_arb` misses by 208 ps from `ar_flush` into its
-  read-stage registers, and `pyr_repair` by 793 ps from `s_flush_rob` into its
-  kill and withdrawal outputs. `pyr_iq` (-248 ps in the last full run), the
-  read stage, the write lane ranking and the fill path have not been timed
+  period. They no longer depend on the flush, but the following-group kill
+  reduces the read-stage conflict bits of `pyr_arb`, which arrive at 20%, and
+  misses that budget by 178 ps. The 10% margin cannot be met on any path from
+  another unit's register through `pyr_repair` to the loop under the present
+  budgets. `pyr_iq` misses by 33 ps and the dispatch port binding by 89 ps,
+  both from `s_flush_rob` through the flush compare of the dispatch slots, and
+  `pyr_arb` misses by 208 ps from `ar_flush` into its read-stage registers.
+  The read stage, the write lane ranking and the fill path have not been timed
   after their changes, and the whole block has not been synthesized with this
   scheduler.
 - `make pnr` has not completed a layout. The only run, on the earlier
