@@ -83,7 +83,7 @@ module pyr_top #(
     output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_read,
     output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_write,
     output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_group,
-    output wire [$clog2(ISSUE_WIDTH+1)-1:0] perf_kill_miss,
+    output wire [$clog2(2*ISSUE_WIDTH+1)-1:0] perf_kill_miss,
     output wire perf_guard
 );
 
@@ -263,6 +263,7 @@ module pyr_top #(
   wire [OPERANDS*BANK_PORT_BITS-1:0] rd_slot_port;
 
   // Repair
+  wire [ISSUE_WIDTH-1:0] ar_dropped;
   wire [ISSUE_WIDTH-1:0] ar_kill;
   wire [ISSUE_WIDTH-1:0] ar_flush;
   wire [ISSUE_WIDTH-1:0] rd_kill;
@@ -443,6 +444,7 @@ module pyr_top #(
       .ar_spec(ar_spec),
       .ar_spec_self(ar_spec_self),
       .ar_older(ar_older),
+      .ar_dropped(ar_dropped),
       .rd_entry(rd_entry),
       .ar_kill(ar_kill),
       .rd_kill(rd_kill),
@@ -622,6 +624,7 @@ module pyr_top #(
       .ar_dest_valid(ar_dest_valid),
       .ar_two_beat(ar_two_beat),
       .ar_spec(ar_spec),
+      .ar_dropped(ar_dropped),
       .rd_valid(rd_valid),
       .rd_last(rd_last),
       .rd_thread(rd_thread),
