@@ -65,12 +65,11 @@ module pyr_prf #(
       integer l;
       integer k;
 
-      // Rank lanes bound for this bank
-      // The ranks use wr_due, which comes from registers, and the late
-      // wr_valid gates only the write enables. The write-slot reservation
-      // lets no more than WRITE_PORTS lanes be due in one bank, so every due
-      // lane gets a port. The ranks come from OR trees over the lower lanes
-      // rather than a running count.
+      // Rank lanes due in this bank
+      // Ranking on the registered wr_due keeps the flush compare behind
+      // wr_valid out of the steering, and wr_valid gates only the enables.
+      // The write-slot reservation lets at most WRITE_PORTS lanes be due in
+      // one bank, so every due lane gets a port.
       for (lane = 0; lane < COMPLETION_LANES; lane = lane + 1) begin : gen_lane
         assign lane_hit[lane] = wr_due[lane] && wr_tag[lane*TAG_BITS+:BANK_BITS] == BANK_ID;
 
@@ -128,10 +127,28 @@ module pyr_prf #(
   endgenerate
 
   // Route bank ports to operand slots
+  // Each slot is a one-hot AND-OR on its decoded port number, which keeps the
+  // late bank data off a mux tree built on the encoded select.
   generate
     for (slot = 0; slot < OPERANDS; slot = slot + 1) begin : gen_slot
-      assign slot_data[slot*DATA_BITS+:DATA_BITS] =
-          port_data[rd_slot_port[slot*BANK_PORT_BITS+:BANK_PORT_BITS]];
+      wire [BANK_PORT_BITS-1:0] slot_port = rd_slot_port[slot*BANK_PORT_BITS+:BANK_PORT_BITS];
+      wire [BANK_PORTS-1:0] port_select;
+      reg [DATA_BITS-1:0] slot_value;
+
+      for (port = 0; port < BANK_PORTS; port = port + 1) begin : gen_select
+        localparam [BANK_PORT_BITS-1:0] PORT_ID = port;
+        assign port_select[port] = slot_port == PORT_ID;
+      end
+
+      always @* begin : gather
+        integer index;
+        slot_value = {DATA_BITS{1'b0}};
+        for (index = 0; index < BANK_PORTS; index = index + 1) begin
+          slot_value = slot_value | ({DATA_BITS{port_select[index]}} & port_data[index]);
+        end
+      end
+
+      assign slot_data[slot*DATA_BITS+:DATA_BITS] = slot_value;
     end
   endgenerate
 
