@@ -347,9 +347,8 @@ module pyr_byp_port #(
   assign hold_data = hold_data_reg;
 
   // Drive the write lanes
-  // A lane is due from registered state alone. The flush and the result port
-  // can only drop its write, so pyr_prf steers on the due bits and gates the
-  // bank write enables late.
+  // The due bits come from registers alone, and the flush and the result
+  // port can only drop a due write.
   assign direct_write_due = flight_valid_reg[0] && flight_dest_reg[0] && !flight_hold_reg[0];
   assign direct_write_valid = result_write && !flight_hold_reg[0];
   assign direct_write_tag = flight_tag_reg[0+:TAG_BITS];
