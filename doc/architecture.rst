@@ -91,7 +91,8 @@ Units
      - the ROB-age compare of a flush against a set of held micro-ops, one
        instance per structure that holds micro-ops
    * - ``pyr_top``
-     - parameter checks and wiring
+     - parameter checks, wiring, and a copy of the fill buffer that carries
+       each held fill's destination valid bit
 
 Shared encodings and derived widths are in ``rtl/pyr_defs.vh``, which every
 module includes after its parameter list. Every module takes the full
