@@ -92,8 +92,7 @@ Units
      - the ROB-age compare of a flush against a set of held micro-ops, one
        instance per structure that holds micro-ops
    * - ``pyr_top``
-     - parameter checks, wiring, and a copy of the fill buffer that carries
-       each held fill's destination valid bit
+     - parameter checks and wiring
 
 Shared encodings and derived widths are in ``rtl/pyr_defs.vh``, which every
 module includes after its parameter list. Every module takes the full
@@ -251,12 +250,11 @@ Bypass (``pyr_byp`` to the others)
 
 Other signals
    ``fill_claim_valid``, ``fill_claim_thread``, ``fill_claim_rob``,
-   ``fill_claim_tag`` and ``fill_claim_data`` pass a claimed fill from
-   ``pyr_arb`` to the delay line in ``pyr_byp``, in the claim cycle. The fill
-   is written ``FILL_OFFSET`` cycles later. ``fill_claim_dest_valid`` comes
-   with it from a copy of the fill buffer in ``pyr_top``, which takes the same
-   inputs as the one in ``pyr_arb`` and keeps the fill's destination valid bit
-   as its only data. A fill without a destination is neither broadcast, nor a
+   ``fill_claim_tag``, ``fill_claim_data`` and ``fill_claim_dest_valid`` pass
+   a claimed fill from ``pyr_arb`` to the delay line in ``pyr_byp``, in the
+   claim cycle. The fill is written ``FILL_OFFSET`` cycles later. The fill
+   buffer keeps each fill's destination valid bit with its data. A fill
+   without a destination is neither broadcast, nor a
    bypass producer, nor written, and still completes. ``guard_fill_pause`` from
    ``pyr_sched`` stops fill claims. ``slot_data`` (OPERANDS*DATA_BITS) carries
    the crossbar output from ``pyr_prf`` to ``pyr_byp`` in the read cycle.

@@ -12,7 +12,3 @@ lint_off -rule UNUSEDSIGNAL -file "*/pyr_repair.v" -match "*rd_spec_self*"
 // reads none of it.
 lint_off -rule UNUSEDSIGNAL -file "*/pyr_top.v" -match "*guard_active*"
 lint_off -rule UNUSEDSIGNAL -file "*/pyr_top.v" -match "*guard_watch_*"
-
-// The copy of the fill buffer in pyr_top is used for its destination bit
-// only, and the rest of its outputs repeat those of the buffer in pyr_arb.
-lint_off -rule UNUSEDSIGNAL -file "*/pyr_top.v" -match "*fill_copy_*"

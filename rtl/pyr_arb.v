@@ -58,6 +58,7 @@ module pyr_arb #(
     input wire [ROB_BITS-1:0] s_fill_rob,
     input wire [$clog2(PREGS)-1:0] s_fill_tag,
     input wire [DATA_BITS-1:0] s_fill_data,
+    input wire s_fill_dest_valid,
 
     // Flush
     input wire s_flush_valid,
@@ -94,7 +95,8 @@ module pyr_arb #(
     output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_claim_thread,
     output wire [ROB_BITS-1:0] fill_claim_rob,
     output wire [$clog2(PREGS)-1:0] fill_claim_tag,
-    output wire [DATA_BITS-1:0] fill_claim_data
+    output wire [DATA_BITS-1:0] fill_claim_data,
+    output wire fill_claim_dest_valid
 );
 
   `include "pyr_defs.vh"
@@ -293,6 +295,7 @@ module pyr_arb #(
       .s_fill_rob(s_fill_rob),
       .s_fill_tag(s_fill_tag),
       .s_fill_data(s_fill_data),
+      .s_fill_dest_valid(s_fill_dest_valid),
       .s_flush_valid(s_flush_valid),
       .s_flush_thread(s_flush_thread),
       .s_flush_rob(s_flush_rob),
@@ -300,7 +303,8 @@ module pyr_arb #(
       .fill_claim_thread(fill_claim_thread),
       .fill_claim_rob(fill_claim_rob),
       .fill_claim_tag(fill_claim_tag),
-      .fill_claim_data(fill_claim_data)
+      .fill_claim_data(fill_claim_data),
+      .fill_claim_dest_valid(fill_claim_dest_valid)
   );
 
   // Reserve second-beat ports only for reads that pass arbitration, and free

@@ -32,6 +32,7 @@ module pyr_arb_fill #(
     input wire [ROB_BITS-1:0] s_fill_rob,
     input wire [$clog2(PREGS)-1:0] s_fill_tag,
     input wire [DATA_BITS-1:0] s_fill_data,
+    input wire s_fill_dest_valid,
 
     // Flush
     input wire s_flush_valid,
@@ -43,7 +44,8 @@ module pyr_arb_fill #(
     output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_claim_thread,
     output wire [ROB_BITS-1:0] fill_claim_rob,
     output wire [$clog2(PREGS)-1:0] fill_claim_tag,
-    output wire [DATA_BITS-1:0] fill_claim_data
+    output wire [DATA_BITS-1:0] fill_claim_data,
+    output wire fill_claim_dest_valid
 );
 
   `include "pyr_defs.vh"
@@ -62,6 +64,8 @@ module pyr_arb_fill #(
   reg [FILL_ENTRIES*TAG_BITS-1:0] tag_next;
   reg [FILL_ENTRIES*DATA_BITS-1:0] data_reg;
   reg [FILL_ENTRIES*DATA_BITS-1:0] data_next;
+  reg [FILL_ENTRIES-1:0] dest_reg;
+  reg [FILL_ENTRIES-1:0] dest_next;
   reg ready_reg;
   wire ready_next;
 
@@ -104,6 +108,7 @@ module pyr_arb_fill #(
   assign fill_claim_rob = rob_reg[0+:ROB_BITS];
   assign fill_claim_tag = tag_reg[0+:TAG_BITS];
   assign fill_claim_data = data_reg[0+:DATA_BITS];
+  assign fill_claim_dest_valid = dest_reg[0];
 
   // Keep what is neither claimed nor removed
   wire keep_first = valid_reg[0] & ~removed[0] & guard_fill_pause;
@@ -117,6 +122,7 @@ module pyr_arb_fill #(
     rob_next = rob_reg;
     tag_next = tag_reg;
     data_next = data_reg;
+    dest_next = dest_reg;
 
     if (keep_first) begin
       valid_next[0] = 1'b1;
@@ -126,12 +132,14 @@ module pyr_arb_fill #(
       rob_next[0+:ROB_BITS] = rob_reg[ROB_BITS+:ROB_BITS];
       tag_next[0+:TAG_BITS] = tag_reg[TAG_BITS+:TAG_BITS];
       data_next[0+:DATA_BITS] = data_reg[DATA_BITS+:DATA_BITS];
+      dest_next[0] = dest_reg[1];
     end else if (keep_incoming) begin
       valid_next[0] = 1'b1;
       thread_next[0+:THREAD_BITS] = s_fill_thread;
       rob_next[0+:ROB_BITS] = s_fill_rob;
       tag_next[0+:TAG_BITS] = s_fill_tag;
       data_next[0+:DATA_BITS] = s_fill_data;
+      dest_next[0] = s_fill_dest_valid;
     end
 
     if (keep_first & keep_second) begin
@@ -142,6 +150,7 @@ module pyr_arb_fill #(
       rob_next[ROB_BITS+:ROB_BITS] = s_fill_rob;
       tag_next[TAG_BITS+:TAG_BITS] = s_fill_tag;
       data_next[DATA_BITS+:DATA_BITS] = s_fill_data;
+      dest_next[1] = s_fill_dest_valid;
     end
   end
 
@@ -167,6 +176,7 @@ module pyr_arb_fill #(
     rob_reg <= rob_next;
     tag_reg <= tag_next;
     data_reg <= data_next;
+    dest_reg <= dest_next;
   end
 
 endmodule

@@ -286,11 +286,6 @@ module pyr_top #(
   wire [TAG_BITS-1:0] fill_claim_tag;
   wire [DATA_BITS-1:0] fill_claim_data;
   wire fill_claim_dest_valid;
-  wire fill_copy_ready;
-  wire fill_copy_claim;
-  wire [THREAD_BITS-1:0] fill_copy_thread;
-  wire [ROB_BITS-1:0] fill_copy_rob;
-  wire [TAG_BITS-1:0] fill_copy_tag;
   wire [COMPLETION_LANES-1:0] wr_due;
   wire [COMPLETION_LANES-1:0] wr_valid;
   wire [COMPLETION_LANES*TAG_BITS-1:0] wr_tag;
@@ -518,6 +513,7 @@ module pyr_top #(
       .s_fill_rob(s_fill_rob),
       .s_fill_tag(s_fill_tag),
       .s_fill_data(s_fill_data),
+      .s_fill_dest_valid(s_fill_dest_valid),
       .s_flush_valid(s_flush_valid),
       .s_flush_thread(s_flush_thread),
       .s_flush_rob(s_flush_rob),
@@ -548,51 +544,8 @@ module pyr_top #(
       .fill_claim_thread(fill_claim_thread),
       .fill_claim_rob(fill_claim_rob),
       .fill_claim_tag(fill_claim_tag),
-      .fill_claim_data(fill_claim_data)
-  );
-
-  // Carry the destination bit of each held fill
-  // The fill buffer inside pyr_arb holds no destination bit, so this copy of
-  // it, fed the same inputs, moves in step with it and holds the bit as its
-  // one-bit data.
-  pyr_arb_fill #(
-      .THREADS(THREADS),
-      .PREGS(PREGS),
-      .BANKS(BANKS),
-      .READ_PORTS(READ_PORTS),
-      .WRITE_PORTS(WRITE_PORTS),
-      .ISSUE_WIDTH(ISSUE_WIDTH),
-      .DATA_BITS(1),
-      .IQ_ENTRIES(IQ_ENTRIES),
-      .IQ_THREAD_CAP(IQ_THREAD_CAP),
-      .LAT_ALU(LAT_ALU),
-      .LAT_MUL(LAT_MUL),
-      .LAT_LOAD(LAT_LOAD),
-      .BYPASS_SKIP(BYPASS_SKIP),
-      .READ_SHARE(READ_SHARE),
-      .PORT_CLASSES(PORT_CLASSES),
-      .ROB_BITS(ROB_BITS),
-      .OP_BITS(OP_BITS),
-      .GUARD_KILLS(GUARD_KILLS),
-      .GUARD_WAIT(GUARD_WAIT)
-  ) u_fill_dest (
-      .clk(clk),
-      .rst(rst),
-      .guard_fill_pause(guard_fill_pause),
-      .s_fill_valid(s_fill_valid),
-      .s_fill_ready(fill_copy_ready),
-      .s_fill_thread(s_fill_thread),
-      .s_fill_rob(s_fill_rob),
-      .s_fill_tag(s_fill_tag),
-      .s_fill_data(s_fill_dest_valid),
-      .s_flush_valid(s_flush_valid),
-      .s_flush_thread(s_flush_thread),
-      .s_flush_rob(s_flush_rob),
-      .fill_claim_valid(fill_copy_claim),
-      .fill_claim_thread(fill_copy_thread),
-      .fill_claim_rob(fill_copy_rob),
-      .fill_claim_tag(fill_copy_tag),
-      .fill_claim_data(fill_claim_dest_valid)
+      .fill_claim_data(fill_claim_data),
+      .fill_claim_dest_valid(fill_claim_dest_valid)
   );
 
   pyr_repair #(

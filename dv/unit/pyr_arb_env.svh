@@ -79,6 +79,7 @@ class arb_env;
     o.claim_rob = int'(vif.fill_claim_rob);
     o.claim_tag = int'(vif.fill_claim_tag);
     o.claim_data = 64'(vif.fill_claim_data);
+    o.claim_dest_valid = vif.fill_claim_dest_valid;
     return o;
   endfunction
 
@@ -130,6 +131,7 @@ class arb_env;
     vif.s_fill_rob = ROB_BITS'(in.fill_rob);
     vif.s_fill_tag = TAG_BITS'(in.fill_tag);
     vif.s_fill_data = DATA_BITS'(in.fill_data);
+    vif.s_fill_dest_valid = in.fill_dest_valid;
   endfunction
 
   function bit [63:0] data_mask();
@@ -312,6 +314,7 @@ class arb_env;
       offer.rob = rng.below(1 << ROB_BITS);
       offer.tag = random_tag();
       offer.data = rng.next() & data_mask();
+      offer.dest_valid = rng.chance(80);
       offer_valid = 1'b1;
     end
     in.fill_valid = offer_valid;
@@ -320,6 +323,7 @@ class arb_env;
       in.fill_rob = offer.rob;
       in.fill_tag = offer.tag;
       in.fill_data = offer.data;
+      in.fill_dest_valid = offer.dest_valid;
     end
   endfunction
 
@@ -787,6 +791,7 @@ class arb_env;
     offer.rob = rob;
     offer.tag = tag;
     offer.data = data;
+    offer.dest_valid = data[0];
     offer_valid = 1'b1;
     for (int i = 0; i < 8 && offer_valid; i++) idle(1);
     if (offer_valid) error("fill not taken within 8 cycles");

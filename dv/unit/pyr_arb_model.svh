@@ -55,6 +55,7 @@ class arb_inputs;
   int fill_rob;
   int fill_tag;
   bit [63:0] fill_data;
+  bit fill_dest_valid;
   bit fill_taken;
 endclass
 
@@ -85,6 +86,7 @@ class arb_outputs;
   int claim_rob;
   int claim_tag;
   bit [63:0] claim_data;
+  bit claim_dest_valid;
 endclass
 
 // Fill held in the fill buffer
@@ -93,6 +95,7 @@ class arb_fill;
   int rob;
   int tag;
   bit [63:0] data;
+  bit dest_valid;
 endclass
 
 // Expected read-stage content of one port
@@ -403,7 +406,7 @@ class arb_model;
 
   function bit same_claim(arb_fill f, arb_outputs out);
     return out.claim_thread == f.thread && out.claim_rob == f.rob && out.claim_tag == f.tag
-        && out.claim_data == f.data;
+        && out.claim_data == f.data && out.claim_dest_valid == f.dest_valid;
   endfunction
 
   // Claim the oldest held fill and take the offered one
@@ -443,15 +446,17 @@ class arb_model;
            "fill t%0d rob 0x%0h tag %0d not claimed", claimed.thread, claimed.rob, claimed.tag));
     end else if (claimed != null && !same_claim(claimed, out)) begin
       note(cycle, $sformatf(
-           "claimed t%0d rob 0x%0h tag %0d data %h, expected t%0d rob 0x%0h tag %0d data %h",
+           "claimed t%0d rob 0x%0h tag %0d data %h dest %0d, expected t%0d rob 0x%0h tag %0d data %h dest %0d",
            out.claim_thread,
            out.claim_rob,
            out.claim_tag,
            out.claim_data,
+           out.claim_dest_valid,
            claimed.thread,
            claimed.rob,
            claimed.tag,
-           claimed.data
+           claimed.data,
+           claimed.dest_valid
            ));
     end
 
@@ -473,6 +478,7 @@ class arb_model;
       f.rob = in.fill_rob;
       f.tag = in.fill_tag;
       f.data = in.fill_data;
+      f.dest_valid = in.fill_dest_valid;
       kept.push_back(f);
     end
     if (kept.size() > 2) note(cycle, "fill taken with two fills held");

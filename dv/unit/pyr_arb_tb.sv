@@ -85,6 +85,7 @@ interface pyr_arb_if #(
   logic [ROB_BITS-1:0] s_fill_rob;
   logic [TAG_BITS-1:0] s_fill_tag;
   logic [DATA_BITS-1:0] s_fill_data;
+  logic s_fill_dest_valid;
   logic s_flush_valid;
   logic [THREAD_BITS-1:0] s_flush_thread;
   logic [ROB_BITS-1:0] s_flush_rob;
@@ -120,6 +121,7 @@ interface pyr_arb_if #(
   logic [ROB_BITS-1:0] fill_claim_rob;
   logic [TAG_BITS-1:0] fill_claim_tag;
   logic [DATA_BITS-1:0] fill_claim_data;
+  logic fill_claim_dest_valid;
 
 endinterface
 
@@ -211,6 +213,7 @@ module pyr_arb_tb #(
       .s_fill_rob(bus.s_fill_rob),
       .s_fill_tag(bus.s_fill_tag),
       .s_fill_data(bus.s_fill_data),
+      .s_fill_dest_valid(bus.s_fill_dest_valid),
       .s_flush_valid(bus.s_flush_valid),
       .s_flush_thread(bus.s_flush_thread),
       .s_flush_rob(bus.s_flush_rob),
@@ -241,7 +244,8 @@ module pyr_arb_tb #(
       .fill_claim_thread(bus.fill_claim_thread),
       .fill_claim_rob(bus.fill_claim_rob),
       .fill_claim_tag(bus.fill_claim_tag),
-      .fill_claim_data(bus.fill_claim_data)
+      .fill_claim_data(bus.fill_claim_data),
+      .fill_claim_dest_valid(bus.fill_claim_dest_valid)
   );
 
   // Bank port checker on the read stage
