@@ -41,9 +41,6 @@ module pyr_arb_read #(
 
   `include "pyr_defs.vh"
 
-  localparam RANK_BITS = $clog2(OPERANDS + READ_PORTS);
-  localparam [RANK_BITS-1:0] RANK_LIMIT = READ_PORTS[RANK_BITS-1:0];
-  localparam [RANK_BITS-1:0] RANK_ONE = 1;
   localparam PAIRS = OPERANDS * OPERANDS;
 
   // Operand fields, slot 2p+s
@@ -122,38 +119,74 @@ module pyr_arb_read #(
   assign demand = reader & ~shared;
 
   // Rank demands per bank
-  reg [OPERANDS*RANK_BITS-1:0] rank;
-
-  always @* begin : count_rank
-    integer o;
-    integer e;
-    reg [RANK_BITS-1:0] count;
-    for (o = 0; o < OPERANDS; o = o + 1) begin
-      count = {RANK_BITS{1'b0}};
-      for (e = 0; e < OPERANDS; e = e + 1) begin
-        if (earlier[o*OPERANDS+e] & same_bank[o*OPERANDS+e] & demand[e]) begin
-          count = count + RANK_ONE;
+  //
+  // Every operand counts the earlier demands of its bank in a tree of
+  // thermometer codes that saturate at READ_PORTS (bit j set: more than j
+  // ahead). An adder chain here was the longest path of the stage.
+  function [READ_PORTS-1:0] merge_count;
+    input [READ_PORTS-1:0] left;
+    input [READ_PORTS-1:0] right;
+    integer total;
+    integer split;
+    reg [READ_PORTS:0] left_at_least;
+    reg [READ_PORTS:0] right_at_least;
+    begin
+      left_at_least = {left, 1'b1};
+      right_at_least = {right, 1'b1};
+      merge_count = {READ_PORTS{1'b0}};
+      for (total = 1; total <= READ_PORTS; total = total + 1) begin
+        for (split = 0; split <= total; split = split + 1) begin
+          merge_count[total-1] = merge_count[total-1] |
+              (left_at_least[split] & right_at_least[total-split]);
         end
       end
-      rank[o*RANK_BITS+:RANK_BITS] = count;
     end
-  end
+  endfunction
 
-  // Grant ports to the leading demands of each bank
+  localparam RANK_LEAVES = 1 << $clog2(OPERANDS);
+  localparam RANK_NODES = 2 * RANK_LEAVES - 1;
+  localparam [READ_PORTS-1:0] COUNT_ONE = 1;
+
+  wire [OPERANDS*READ_PORTS-1:0] ahead;
+  wire [OPERANDS*READ_PORTS-1:0] place;
   wire [OPERANDS-1:0] root_grant;
   wire [OPERANDS*BANKS*READ_PORTS-1:0] port_hit;
 
   generate
-    for (p = 0; p < OPERANDS; p = p + 1) begin : g_grant
-      wire [RANK_BITS-1:0] position = rank[p*RANK_BITS+:RANK_BITS];
+    for (p = 0; p < OPERANDS; p = p + 1) begin : g_rank
+      wire [RANK_NODES*READ_PORTS-1:0] node;
+      wire [READ_PORTS:0] at_least = {ahead[p*READ_PORTS+:READ_PORTS], 1'b1};
       wire busy = |(bank_hit[p*BANKS+:BANKS] & bank_busy);
 
-      assign root_grant[p] = demand[p] & (position < RANK_LIMIT) & ~busy;
+      for (t = 0; t < RANK_LEAVES; t = t + 1) begin : g_leaf
+        if (t < OPERANDS) begin : g_operand
+          assign node[(RANK_LEAVES-1+t)*READ_PORTS+:READ_PORTS] =
+              (earlier[p*OPERANDS+t] & same_bank[p*OPERANDS+t] & demand[t]) ?
+              COUNT_ONE : {READ_PORTS{1'b0}};
+        end else begin : g_pad
+          assign node[(RANK_LEAVES-1+t)*READ_PORTS+:READ_PORTS] = {READ_PORTS{1'b0}};
+        end
+      end
+
+      for (t = 0; t < RANK_LEAVES - 1; t = t + 1) begin : g_node
+        assign node[t*READ_PORTS+:READ_PORTS] = merge_count(
+            node[(2*t+1)*READ_PORTS+:READ_PORTS], node[(2*t+2)*READ_PORTS+:READ_PORTS]
+        );
+      end
+
+      assign ahead[p*READ_PORTS+:READ_PORTS] = node[0+:READ_PORTS];
+
+      // Grant ports to the leading demands of each bank
+      assign root_grant[p] = demand[p] & ~ahead[p*READ_PORTS+READ_PORTS-1] & ~busy;
+
+      for (k = 0; k < READ_PORTS; k = k + 1) begin : g_place
+        assign place[p*READ_PORTS+k] = root_grant[p] & at_least[k] & ~at_least[k+1];
+      end
 
       for (b = 0; b < BANKS; b = b + 1) begin : g_bank_port
         for (k = 0; k < READ_PORTS; k = k + 1) begin : g_port_hit
           assign port_hit[(p*BANKS+b)*READ_PORTS+k] =
-              root_grant[p] & bank_hit[p*BANKS+b] & (position == k);
+              place[p*READ_PORTS+k] & bank_hit[p*BANKS+b];
         end
       end
     end
@@ -177,22 +210,46 @@ module pyr_arb_read #(
   end
 
   // Encode the port of every granted read
-  reg [OPERANDS*BANK_PORT_BITS-1:0] root_port;
+  //
+  // The bank part of the port number comes straight from the tag, so only
+  // the place in the bank waits for the rank.
+  wire [OPERANDS*BANK_PORT_BITS-1:0] root_port;
 
-  always @* begin : encode_root_port
-    integer o;
-    integer index;
-    reg [BANK_PORT_BITS-1:0] code;
-    for (o = 0; o < OPERANDS; o = o + 1) begin
-      code = {BANK_PORT_BITS{1'b0}};
-      for (index = 0; index < BANK_PORTS; index = index + 1) begin
-        if (port_hit[o*BANK_PORTS+index]) begin
-          code = code | index[BANK_PORT_BITS-1:0];
+  generate
+    for (p = 0; p < OPERANDS; p = p + 1) begin : g_root_port
+      wire [BANKS*BANK_PORT_BITS-1:0] base_term;
+      wire [READ_PORTS*BANK_PORT_BITS-1:0] port_term;
+      reg [BANK_PORT_BITS-1:0] base;
+      reg [BANK_PORT_BITS-1:0] code;
+
+      for (b = 0; b < BANKS; b = b + 1) begin : g_base
+        localparam integer BASE_NUMBER = b * READ_PORTS;
+        localparam [BANK_PORT_BITS-1:0] BASE = BASE_NUMBER[BANK_PORT_BITS-1:0];
+        assign base_term[b*BANK_PORT_BITS+:BANK_PORT_BITS] =
+            {BANK_PORT_BITS{bank_hit[p*BANKS+b]}} & BASE;
+      end
+
+      for (k = 0; k < READ_PORTS; k = k + 1) begin : g_port
+        localparam [BANK_PORT_BITS-1:0] PLACE = k;
+        assign port_term[k*BANK_PORT_BITS+:BANK_PORT_BITS] =
+            {BANK_PORT_BITS{place[p*READ_PORTS+k]}} & (base + PLACE);
+      end
+
+      always @* begin : merge_terms
+        integer term;
+        base = {BANK_PORT_BITS{1'b0}};
+        code = {BANK_PORT_BITS{1'b0}};
+        for (term = 0; term < BANKS; term = term + 1) begin
+          base = base | base_term[term*BANK_PORT_BITS+:BANK_PORT_BITS];
+        end
+        for (term = 0; term < READ_PORTS; term = term + 1) begin
+          code = code | port_term[term*BANK_PORT_BITS+:BANK_PORT_BITS];
         end
       end
-      root_port[o*BANK_PORT_BITS+:BANK_PORT_BITS] = code;
+
+      assign root_port[p*BANK_PORT_BITS+:BANK_PORT_BITS] = code;
     end
-  end
+  endgenerate
 
   // Give each sharer the grant and port of its root
   wire [OPERANDS-1:0] granted;
