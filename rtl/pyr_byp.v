@@ -348,6 +348,56 @@ module pyr_byp #(
   // lane in its issue-port cycle. A held value written in the second read
   // cycle of a two-beat read was on its result port in the first, so the
   // hold registers are checked one cycle ahead only.
+  //
+  // A port delivers at most one result per cycle, so the micro-op in the read
+  // stage and the one in flight never both fill a port's issue-cycle slot.
+  // Each port's slot therefore takes one tag, selected ahead of the compare,
+  // which keeps the source tags' fanout and the OR tree of every skip flag
+  // small.
+  localparam READ_CANDIDATES = 2 * ISSUE_WIDTH + 1;
+  localparam ISSUE_CANDIDATES = ISSUE_WIDTH + 1;
+
+  wire [READ_CANDIDATES-1:0] read_valid;
+  wire [READ_CANDIDATES*TAG_BITS-1:0] read_tag;
+  wire [ISSUE_CANDIDATES-1:0] issue_valid;
+  wire [ISSUE_CANDIDATES*TAG_BITS-1:0] issue_tag;
+  wire [ISSUE_CANDIDATES-1:0] late_valid;
+  wire [ISSUE_CANDIDATES*TAG_BITS-1:0] late_tag;
+
+  // Gather the producers of each cycle
+  generate
+    for (port = 0; port < ISSUE_WIDTH; port = port + 1) begin : gen_candidate
+      wire issue_from_read = port_read_due[port*DUE_SLOTS+DUE_ISSUE];
+      wire late_from_read = port_read_due[port*DUE_SLOTS+DUE_LATE_ISSUE];
+      wire [TAG_BITS-1:0] read_stage_tag = rd_dest_tag[port*TAG_BITS+:TAG_BITS];
+
+      assign read_valid[2*port] = port_due_hold[port];
+      assign read_tag[2*port*TAG_BITS+:TAG_BITS] =
+          port_due_tag[(port*DUE_SLOTS+DUE_NOW)*TAG_BITS+:TAG_BITS];
+      assign read_valid[2*port+1] = port_due_valid[port*DUE_SLOTS+DUE_READ];
+      assign read_tag[(2*port+1)*TAG_BITS+:TAG_BITS] =
+          port_due_tag[(port*DUE_SLOTS+DUE_READ)*TAG_BITS+:TAG_BITS];
+
+      assign issue_valid[port] = issue_from_read | port_due_valid[port*DUE_SLOTS+DUE_ISSUE];
+      assign issue_tag[port*TAG_BITS+:TAG_BITS] = issue_from_read ? read_stage_tag :
+          port_due_tag[(port*DUE_SLOTS+DUE_ISSUE)*TAG_BITS+:TAG_BITS];
+      assign late_valid[port] = late_from_read | port_due_valid[port*DUE_SLOTS+DUE_LATE_ISSUE];
+      assign late_tag[port*TAG_BITS+:TAG_BITS] = late_from_read ? read_stage_tag :
+          port_due_tag[(port*DUE_SLOTS+DUE_LATE_ISSUE)*TAG_BITS+:TAG_BITS];
+    end
+  endgenerate
+
+  assign read_valid[READ_CANDIDATES-1] = fill_due_valid[DUE_READ];
+  assign read_tag[(READ_CANDIDATES-1)*TAG_BITS+:TAG_BITS] =
+      fill_due_tag[DUE_READ*TAG_BITS+:TAG_BITS];
+  assign issue_valid[ISSUE_CANDIDATES-1] = fill_due_valid[DUE_ISSUE];
+  assign issue_tag[(ISSUE_CANDIDATES-1)*TAG_BITS+:TAG_BITS] =
+      fill_due_tag[DUE_ISSUE*TAG_BITS+:TAG_BITS];
+  assign late_valid[ISSUE_CANDIDATES-1] = fill_due_valid[DUE_LATE_ISSUE];
+  assign late_tag[(ISSUE_CANDIDATES-1)*TAG_BITS+:TAG_BITS] =
+      fill_due_tag[DUE_LATE_ISSUE*TAG_BITS+:TAG_BITS];
+
+  // Compare every source with the producers
   generate
     for (port = 0; port < ISSUE_WIDTH; port = port + 1) begin : gen_skip
       for (source = 0; source < 2; source = source + 1) begin : gen_source
@@ -356,51 +406,25 @@ module pyr_byp #(
         wire src_valid = (source == 0) ? ar_src0_valid[port] : ar_src1_valid[port];
         wire [TAG_BITS-1:0] src_tag = (source == 0) ? ar_src0_tag[port*TAG_BITS+:TAG_BITS]
             : ar_src1_tag[port*TAG_BITS+:TAG_BITS];
-        reg read_hit;
-        reg issue_hit;
-        reg late_issue_hit;
-        integer producer;
+        wire [READ_CANDIDATES-1:0] read_match;
+        wire [ISSUE_CANDIDATES-1:0] issue_match;
+        wire [ISSUE_CANDIDATES-1:0] late_match;
+        genvar candidate;
 
-        // Compare the source with every producer
-        always @* begin
-          read_hit = fill_due_valid[DUE_READ]
-              && fill_due_tag[DUE_READ*TAG_BITS+:TAG_BITS] == src_tag;
-          issue_hit = fill_due_valid[DUE_ISSUE]
-              && fill_due_tag[DUE_ISSUE*TAG_BITS+:TAG_BITS] == src_tag;
-          late_issue_hit = fill_due_valid[DUE_LATE_ISSUE]
-              && fill_due_tag[DUE_LATE_ISSUE*TAG_BITS+:TAG_BITS] == src_tag;
+        for (candidate = 0; candidate < READ_CANDIDATES; candidate = candidate + 1) begin : gen_read
+          assign read_match[candidate] = read_valid[candidate]
+              && read_tag[candidate*TAG_BITS+:TAG_BITS] == src_tag;
+        end
 
-          for (producer = 0; producer < ISSUE_WIDTH; producer = producer + 1) begin
-            if (port_due_hold[producer]
-                && port_due_tag[(producer*DUE_SLOTS+DUE_NOW)*TAG_BITS+:TAG_BITS] == src_tag) begin
-              read_hit = 1'b1;
-            end
-            if (port_due_valid[producer*DUE_SLOTS+DUE_READ]
-                && port_due_tag[(producer*DUE_SLOTS+DUE_READ)*TAG_BITS+:TAG_BITS] == src_tag) begin
-              read_hit = 1'b1;
-            end
-            if (port_due_valid[producer*DUE_SLOTS+DUE_ISSUE]
-                && port_due_tag[(producer*DUE_SLOTS+DUE_ISSUE)*TAG_BITS+:TAG_BITS] == src_tag) begin
-              issue_hit = 1'b1;
-            end
-            if (port_due_valid[producer*DUE_SLOTS+DUE_LATE_ISSUE]
-                && port_due_tag[(producer*DUE_SLOTS+DUE_LATE_ISSUE)*TAG_BITS+:TAG_BITS]
-                == src_tag) begin
-              late_issue_hit = 1'b1;
-            end
-            if (rd_dest_tag[producer*TAG_BITS+:TAG_BITS] == src_tag) begin
-              if (port_read_due[producer*DUE_SLOTS+DUE_ISSUE]) begin
-                issue_hit = 1'b1;
-              end
-              if (port_read_due[producer*DUE_SLOTS+DUE_LATE_ISSUE]) begin
-                late_issue_hit = 1'b1;
-              end
-            end
-          end
+        for (candidate = 0; candidate < ISSUE_CANDIDATES; candidate = candidate + 1) begin : gen_issue
+          assign issue_match[candidate] = issue_valid[candidate]
+              && issue_tag[candidate*TAG_BITS+:TAG_BITS] == src_tag;
+          assign late_match[candidate] = late_valid[candidate]
+              && late_tag[candidate*TAG_BITS+:TAG_BITS] == src_tag;
         end
 
         assign ar_skip[SLOT] = src_valid
-            && (read_hit || issue_hit || (TWO_BEAT != 0 && ar_two_beat[port] && late_issue_hit));
+            && (|read_match || |issue_match || (TWO_BEAT != 0 && ar_two_beat[port] && |late_match));
       end
     end
   endgenerate
