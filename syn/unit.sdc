@@ -21,14 +21,35 @@ proc crossing {fraction names} {
 # held to this, so an output with more logic behind it fails here.
 set registered_arrival 0.20
 
+# Pipeline registers
+# The issue group leaves pyr_sched straight from its issue-group register, and
+# the read stage leaves pyr_arb straight from its read-stage register. Both
+# fan out across the block with no logic after the flop, so they arrive after
+# clock-to-Q and a buffered wire.
+crossing 0.15 {ar_valid ar_entry ar_thread ar_rob ar_opcode ar_class ar_two_beat ar_older}
+crossing 0.15 {ar_src0_valid ar_src0_tag ar_src1_valid ar_src1_tag ar_dest_valid ar_dest_tag}
+crossing 0.15 {ar_spec ar_spec_self}
+crossing 0.15 {rd_valid rd_last rd_entry rd_thread rd_rob rd_opcode rd_class rd_two_beat rd_hold}
+crossing 0.15 {rd_src0_valid rd_src0_tag rd_src1_valid rd_src1_tag rd_dest_valid rd_dest_tag}
+crossing 0.15 {rd_spec rd_spec_self rd_conflict_read rd_conflict_write}
+crossing 0.15 {rd_bank_read_en rd_bank_read_row rd_slot_read rd_slot_port}
+
 # Repair to the wakeup-select loop
 # Kills, withdrawals and resolutions come from registered state through a few
 # gates, because each of them gates this cycle's wakeup and select.
-crossing 0.25 {ar_kill rd_kill rd_pass wake_withdraw bcast_cancel spec_hit spec_miss}
+crossing 0.25 {rd_kill rd_pass wake_withdraw bcast_cancel spec_hit spec_miss}
+
+# The arbitration kill also carries ar_dropped, the scheduler's compare of the
+# issue group with its registered copy of the last cycle's flush. That compare
+# follows a flop like any registered crossing (0.20), and one OR in pyr_repair
+# puts ar_kill at 0.30.
+crossing 0.20 {ar_dropped}
+crossing 0.30 {ar_kill}
 
 # Flush compares
-# The ROB-age compare of s_flush_* takes about a quarter period after the
-# flush arrives.
+# The flush arrives at 0.30 and takes one ROB-age compare, which puts ar_flush
+# at about 0.44 in make synth UNIT=pyr_repair. The budget leaves the 0.10
+# margin on both sides of the crossing.
 crossing 0.55 {ar_flush rd_flush entry_flush}
 
 # Fill lane
@@ -60,9 +81,15 @@ crossing 0.90 {group_older}
 crossing 0.35 {ar_skip}
 
 # Register file
-# Writes are selected from this cycle's results, and reads go through the bank
-# mux and the slot crossbar from registered rows.
-crossing 0.60 {wr_valid wr_tag wr_data}
+# Write lanes are steered on their registered due bits and tags, so wr_due and
+# wr_tag leave pyr_byp's lane registers through at most two gates. Only the
+# lane valid and the data come from this cycle's results. The valid is the
+# result valid (0.50) through the flush gate, and in pyr_prf it gates only the
+# write enables, so it gets the later budget. Reads go through the bank mux
+# and the slot crossbar from registered rows.
+crossing 0.20 {wr_due wr_tag}
+crossing 0.60 {wr_data}
+crossing 0.65 {wr_valid}
 crossing 0.70 {write_en write_addr write_data}
 crossing 0.45 {read_data}
 crossing 0.55 {slot_data}
