@@ -28,6 +28,7 @@ module pyr_gate_tb;
   localparam IDLE_CYCLES = 40;
   localparam TIMEOUT = 600;
   localparam UOPS = 13;
+  localparam ROB_WINDOW = 1 << (ROB_BITS - 1);
   localparam SLOTS = 16;
 
   // Count the load ports
@@ -81,6 +82,7 @@ module pyr_gate_tb;
   wire s_fill_ready;
   reg [THREAD_BITS-1:0] s_fill_thread;
   reg [ROB_BITS-1:0] s_fill_rob;
+  reg s_fill_dest_valid;
   reg [TAG_BITS-1:0] s_fill_tag;
   reg [DATA_BITS-1:0] s_fill_data;
 
@@ -133,6 +135,7 @@ module pyr_gate_tb;
       .s_fill_ready(s_fill_ready),
       .s_fill_thread(s_fill_thread),
       .s_fill_rob(s_fill_rob),
+      .s_fill_dest_valid(s_fill_dest_valid),
       .s_fill_tag(s_fill_tag),
       .s_fill_data(s_fill_data),
       .s_flush_valid(s_flush_valid),
@@ -296,6 +299,7 @@ module pyr_gate_tb;
       s_fill_valid = 0;
       s_fill_thread = 0;
       s_fill_rob = 0;
+      s_fill_dest_valid = 0;
       s_fill_tag = 0;
       s_fill_data = 0;
       s_flush_valid = 0;
@@ -448,6 +452,20 @@ module pyr_gate_tb;
     end
   endtask
 
+  // Count the micro-ops of a thread still in the block
+  function integer in_flight;
+    input integer thread;
+    integer i;
+    begin
+      in_flight = 0;
+      for (i = 0; i < UOPS; i = i + 1) begin
+        if (dispatched[i] && !removed[i] && !completed[i] && uop_thread[i] == thread) begin
+          in_flight = in_flight + 1;
+        end
+      end
+    end
+  endfunction
+
   // Drive the inputs of one cycle
   task drive_cycle;
     integer p;
@@ -489,14 +507,18 @@ module pyr_gate_tb;
         s_fill_valid = 1;
         s_fill_thread = uop_thread[fill_uop];
         s_fill_rob = uop_rob[fill_uop];
+        s_fill_dest_valid = 1;
         s_fill_tag = uop_dest[fill_uop];
         s_fill_data = uop_value[fill_uop];
         fill_taken = 1;
       end
 
       // Dispatch the next micro-op in slot 0
+      // A thread never has more micro-ops in flight than its ROB ids without
+      // the wrap bit can number, which holds back thread 0 at ROB_BITS 3.
       if (next_uop < UOPS && (!uop_after_flush[next_uop] || flush_done)
-          && s_disp_ready[uop_thread[next_uop]]) begin
+          && s_disp_ready[uop_thread[next_uop]]
+          && in_flight(uop_thread[next_uop]) < ROB_WINDOW) begin
         i = next_uop;
         s_disp_valid[0] = 1;
         s_disp_thread[0+:THREAD_BITS] = uop_thread[i];
