@@ -76,20 +76,23 @@ crossing 0.80 {sel_valid sel_tag sel_spec sel_spec_self sel_due sel_late_set sel
 crossing 0.90 {group_older}
 
 # Arbitration
-# The bypass skip is a tag compare of registered arbitration and read-stage
-# fields.
-crossing 0.35 {ar_skip}
+# The bypass skip compares every source tag of the issue group with each
+# producer due in the read and issue cycles. The compare and its OR tree end
+# at about 0.33 in make synth UNIT=pyr_byp, and the read ranking behind the
+# flag takes about 0.40 in make synth UNIT=pyr_arb, so the crossing sits where
+# both units keep more than the 0.10 margin.
+crossing 0.45 {ar_skip}
 
 # Register file
 # Write lanes are steered on their registered due bits and tags, so wr_due and
 # wr_tag leave pyr_byp's lane registers through at most two gates. Only the
-# lane valid and the data come from this cycle's results. The valid is the
-# result valid (0.50) through the flush gate, and in pyr_prf it gates only the
-# write enables, so it gets the later budget. Reads go through the bank mux
-# and the slot crossbar from registered rows.
+# lane valid and the data come from this cycle's results, the data straight
+# from s_result_data (0.50) and the valid through the flush gate. In pyr_prf
+# the valid gates only the write enables and the data passes one select, so
+# both arrive late. Reads go through the bank mux and the slot crossbar from
+# registered rows.
 crossing 0.20 {wr_due wr_tag}
-crossing 0.60 {wr_data}
-crossing 0.65 {wr_valid}
+crossing 0.65 {wr_valid wr_data}
 crossing 0.70 {write_en write_addr write_data}
 crossing 0.45 {read_data}
 crossing 0.55 {slot_data}
