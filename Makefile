@@ -80,7 +80,7 @@ COVERAGE ?= 0
 test:
 	+bash dv/run_tests.sh --out $(TEST_OUT) $(if $(filter 1,$(COVERAGE)),--coverage)
 
-# Coverage of the top-level test runs, merged over every build
+# Coverage of the top-level test runs, merged over the coverage builds
 coverage:
 	+@status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=$$?; \
 	  $(MAKE) --no-print-directory coverage-report && exit $$status
