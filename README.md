@@ -141,9 +141,9 @@ when `verilator_coverage` is missing, or when a line of a data file cannot be
 parsed. Lines left out of the count are listed with their reasons in
 `dv/coverage/exclusions.tsv`, and the report prints every exclusion.
 
-On this release `make coverage` counted 597 lines and 228 branches in 20
-files of `rtl/` over 35 default and 6 t1b4 runs, and hit every line, 226
-branches (99.1%) and all 51 cover points. A combinational always block runs in
+Before the repair and arbitration changes of this release, `make coverage`
+counted 597 lines and 228 branches in 20 files of `rtl/` over 35 default and 6
+t1b4 runs, and hit every line, 226 branches (99.1%) and all 51 cover points. A combinational always block runs in
 every cycle, so its line points are hit by any test, and the branch figure
 tells more. The two branches missed are in `pyr_byp.v` and
 `pyr_sched_guard.v`, and are listed in the report.
