@@ -29,6 +29,14 @@ bind pyr_arb pyr_formal_read #(`PYR_FORMAL_PARAMS) u_formal_read (.*);
 bind pyr_byp pyr_formal_write #(`PYR_FORMAL_PARAMS) u_formal_write (.*);
 `endif
 
+`ifdef PYR_FORMAL_KILL
+bind pyr_top pyr_formal_kill #(`PYR_FORMAL_PARAMS) u_formal_kill (.*);
+`endif
+
+`ifdef PYR_FORMAL_GUARD
+bind pyr_sched pyr_formal_guard #(`PYR_FORMAL_PARAMS) u_formal_guard (.*);
+`endif
+
 `ifdef PYR_FORMAL_PROGRESS
 bind pyr_sched pyr_formal_progress #(`PYR_FORMAL_PARAMS) u_formal_progress (.*);
 `endif

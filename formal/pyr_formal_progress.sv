@@ -24,15 +24,10 @@ module pyr_formal_progress #(
     input wire clk,
     input wire rst,
 
-    // Flush
-    input wire s_flush_valid,
-
-    // Read stage
-    input wire [ISSUE_WIDTH-1:0] rd_pass,
-    input wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] rd_entry,
+    // Queue view of the guard
+    input wire [IQ_ENTRIES-1:0] entry_leave,
 
     // Progress guard
-    input wire guard_active,
     input wire [THREADS-1:0] guard_watch_valid,
     input wire [THREADS*$clog2(IQ_ENTRIES)-1:0] guard_watch_entry
 );
@@ -52,7 +47,6 @@ module pyr_formal_progress #(
   localparam GAP = (GUARD_WAIT < 2 * GUARD_KILLS - 1) ? GUARD_WAIT : 2 * GUARD_KILLS - 1;
   localparam PROGRESS_BOUND = 2 + GUARD_WAIT + SPAN + (THREADS - 1) * (GUARD_WAIT / GAP + 2) * SPAN;
   localparam WAIT_BITS = $clog2(PROGRESS_BOUND + 1) + 1;
-  localparam SPAN_BITS = $clog2(SPAN + 1) + 1;
 
   // Cycles each thread's watched micro-op has waited
   reg [THREADS-1:0] watch_reg;
@@ -73,18 +67,12 @@ module pyr_formal_progress #(
       wire [ENTRY_BITS-1:0] entry = guard_watch_entry[t*ENTRY_BITS+:ENTRY_BITS];
       wire same = watch_reg[t] && entry_reg[t*ENTRY_BITS+:ENTRY_BITS] == entry;
       reg [WAIT_BITS-1:0] wait_reg;
-      logic passed;
+      wire left = entry_leave[entry];
 
-      always_comb begin
-        passed = 1'b0;
-        for (int p = 0; p < ISSUE_WIDTH; p++) begin
-          if (rd_pass[p] && rd_entry[p*ENTRY_BITS+:ENTRY_BITS] == entry) passed = 1'b1;
-        end
-      end
-
-      // Restart the count when the watch moves, drops or passes
+      // Restart the count when the watch moves or drops, or its micro-op
+      // leaves the queue through the read stage or a flush
       always @(posedge clk) begin
-        if (rst || !guard_watch_valid[t] || passed) begin
+        if (rst || !guard_watch_valid[t] || left) begin
           wait_reg <= '0;
         end else if (!same) begin
           wait_reg <= WAIT_BITS'(1);
@@ -101,22 +89,5 @@ module pyr_formal_progress #(
           rst || !(guard_watch_valid[t] && same) || wait_reg < WAIT_BITS'(PROGRESS_BOUND - 1));
     end
   endgenerate
-
-  // Active guard cycles since the last read-stage pass or flush
-  //
-  // Any pass restarts the count, including one of a micro-op selected before
-  // the guard, so this lemma is up to two cycles weaker than SPAN itself.
-  reg [SPAN_BITS-1:0] span_reg;
-
-  always @(posedge clk) begin
-    if (rst || !guard_active || rd_pass != '0 || s_flush_valid) begin
-      span_reg <= '0;
-    end else if (span_reg <= SPAN_BITS'(SPAN)) begin
-      span_reg <= span_reg + 1'b1;
-    end
-  end
-
-  guard_span :
-  assert property (@(posedge clk) rst || !guard_active || span_reg < SPAN_BITS'(SPAN));
 
 endmodule

@@ -75,6 +75,9 @@ module pyr_formal_top #(
   localparam LAT_MAX = (LAT_ALU > LAT_MUL)
       ? ((LAT_ALU > LAT_LOAD) ? LAT_ALU : LAT_LOAD)
       : ((LAT_MUL > LAT_LOAD) ? LAT_MUL : LAT_LOAD);
+  localparam LAT_MIN = (LAT_ALU < LAT_MUL)
+      ? ((LAT_ALU < LAT_LOAD) ? LAT_ALU : LAT_LOAD)
+      : ((LAT_MUL < LAT_LOAD) ? LAT_MUL : LAT_LOAD);
   localparam WAIT_BITS = $clog2(LAT_MAX + 3);
   localparam [1:0] CLASS_MUL = 2'd1;
   localparam [1:0] CLASS_LOAD = 2'd2;
@@ -188,6 +191,7 @@ module pyr_formal_top #(
       .perf_guard(perf_guard)
   );
 
+
   // Reset in the first cycle only
   reg started_reg = 1'b0;
 
@@ -209,6 +213,7 @@ module pyr_formal_top #(
   reg [MICRO_OPS*TAG_BITS-1:0] dest_tag_reg;
   reg [MICRO_OPS-1:0] issued_reg;
   reg [MICRO_OPS-1:0] fill_owed_reg;
+  reg [MICRO_OPS-1:0] fill_pending_reg;
   reg [MICRO_OPS-1:0] waiting_reg;
   reg [MICRO_OPS*WAIT_BITS-1:0] wait_reg;
   reg [MICRO_OPS*2-1:0] class_reg;
@@ -222,6 +227,7 @@ module pyr_formal_top #(
   wire [MICRO_OPS-1:0] live_after;
   wire [MICRO_OPS-1:0] fill_marked;
   wire [MICRO_OPS-1:0] fill_offered;
+  wire [MICRO_OPS-1:0] fill_completing;
 
   genvar m;
   generate
@@ -260,6 +266,9 @@ module pyr_formal_top #(
       assign removed[m] = flush_known && s_flush_thread == THREAD && younger(ROB, s_flush_rob);
       assign live_after[m] = live_reg[m] && !hit_cmpl;
       assign fill_offered[m] = s_fill_valid && s_fill_thread == THREAD && s_fill_rob == ROB;
+      assign fill_completing[m] = m_cmpl_valid[LANES-1]
+          && m_cmpl_thread[(LANES-1)*THREAD_BITS+:THREAD_BITS] == THREAD
+          && m_cmpl_rob[(LANES-1)*ROB_BITS+:ROB_BITS] == ROB;
     end
   endgenerate
 
@@ -423,7 +432,9 @@ module pyr_formal_top #(
   reg [ISSUE_WIDTH*LAT_MAX*THREAD_BITS-1:0] stage_thread_reg;
   reg [ISSUE_WIDTH*LAT_MAX*ROB_BITS-1:0] stage_rob_reg;
   reg [ISSUE_WIDTH*LAT_MAX-1:0] stage_miss_reg;
+  reg [ISSUE_WIDTH*LAT_MAX-1:0] stage_alive_reg;
 
+  wire [ISSUE_WIDTH*LAT_MAX-1:0] stage_live;
   wire [ISSUE_WIDTH-1:0] result_due;
   wire [ISSUE_WIDTH-1:0] result_clash;
   wire [LOAD_PORTS-1:0] ldres_due;
@@ -454,6 +465,21 @@ module pyr_formal_top #(
             && stage_class_reg[(BASE+LAT_LOAD-3)*2+:2] == CLASS_LOAD;
       end
 
+      // Flushes that remove the micro-op on the port and in each stage
+      wire issue_removed = flush_known && s_flush_thread == m_issue_thread[p*THREAD_BITS+:THREAD_BITS]
+          && younger(m_issue_rob[p*ROB_BITS+:ROB_BITS], s_flush_rob);
+      logic [LAT_MAX-1:0] stage_removed;
+
+      always_comb begin
+        for (int a = 0; a < LAT_MAX; a++) begin
+          stage_removed[a] = flush_known
+              && s_flush_thread == stage_thread_reg[(BASE+a)*THREAD_BITS+:THREAD_BITS]
+              && younger(stage_rob_reg[(BASE+a)*ROB_BITS+:ROB_BITS], s_flush_rob);
+        end
+      end
+
+      assign stage_live[BASE+:LAT_MAX] = stage_alive_reg[BASE+:LAT_MAX] & ~stage_removed;
+
       assign result_due[p]   = due_count != '0;
       assign result_clash[p] = due_count > 1;
 
@@ -468,14 +494,17 @@ module pyr_formal_top #(
       always @(posedge clk) begin
         if (rst) begin
           stage_valid_reg[BASE+:LAT_MAX] <= '0;
+          stage_alive_reg[BASE+:LAT_MAX] <= '0;
         end else begin
           stage_valid_reg[BASE] <= m_issue_valid[p];
+          stage_alive_reg[BASE] <= m_issue_valid[p] && !issue_removed;
           stage_class_reg[BASE*2+:2] <= m_issue_class[p*2+:2];
           stage_thread_reg[BASE*THREAD_BITS+:THREAD_BITS] <= m_issue_thread[p*THREAD_BITS+:THREAD_BITS];
           stage_rob_reg[BASE*ROB_BITS+:ROB_BITS] <= m_issue_rob[p*ROB_BITS+:ROB_BITS];
           stage_miss_reg[BASE] <= 1'b0;
           for (int a = 1; a < LAT_MAX; a++) begin
             stage_valid_reg[BASE+a] <= stage_valid_reg[BASE+a-1];
+            stage_alive_reg[BASE+a] <= stage_live[BASE+a-1];
             stage_class_reg[(BASE+a)*2+:2] <= stage_class_reg[(BASE+a-1)*2+:2];
             stage_thread_reg[(BASE+a)*THREAD_BITS+:THREAD_BITS] <=
                 stage_thread_reg[(BASE+a-1)*THREAD_BITS+:THREAD_BITS];
@@ -501,7 +530,7 @@ module pyr_formal_top #(
         marked = 1'b0;
         for (int q = 0; q < ISSUE_WIDTH; q++) begin
           if (PORT_CLASSES[3*q+2]) begin
-            if (stage_valid_reg[q*LAT_MAX+LAT_LOAD-2] && stage_miss_reg[q*LAT_MAX+LAT_LOAD-2]
+            if (stage_live[q*LAT_MAX+LAT_LOAD-2] && stage_miss_reg[q*LAT_MAX+LAT_LOAD-2]
                 && stage_thread_reg[(q*LAT_MAX+LAT_LOAD-2)*THREAD_BITS+:THREAD_BITS] == THREAD
                 && stage_rob_reg[(q*LAT_MAX+LAT_LOAD-2)*ROB_BITS+:ROB_BITS] == ROB) begin
               marked = 1'b1;
@@ -564,6 +593,7 @@ module pyr_formal_top #(
       live_reg <= '0;
       issued_reg <= '0;
       fill_owed_reg <= '0;
+      fill_pending_reg <= '0;
       waiting_reg <= '0;
       next_rob_reg <= '0;
       named_reg <= '1;
@@ -574,6 +604,8 @@ module pyr_formal_top #(
       fill_owed_reg <= (fill_owed_reg | fill_marked)
           & ~(fill_offered & {MICRO_OPS{s_fill_ready}}) & live_after & ~removed;
 
+      fill_pending_reg <= (fill_pending_reg | (fill_offered & {MICRO_OPS{s_fill_ready}}))
+          & ~fill_completing & ~removed;
       waiting_reg <= (waiting_reg | (issuing & live_reg)) & ~completing & ~removed & ~fill_marked;
       for (int t = 0; t < THREADS; t++) begin
         for (int q = 0; q < ISSUE_WIDTH; q++) begin
@@ -622,10 +654,12 @@ module pyr_formal_top #(
   // that has issued, and no two lanes may report the same one in a cycle. A
   // completion in the cycle of the flush that removes it is legal, so the
   // check uses the table as it stood before this cycle's flush.
-`ifdef PYR_FORMAL_CMPL
+`ifdef PYR_FORMAL_TIME
   result_once :
   assert property (@(posedge clk) rst || result_clash == '0);
+`endif
 
+`ifdef PYR_FORMAL_CMPL
   generate
     for (p = 0; p < LANES; p = p + 1) begin : g_lane
       wire [THREAD_BITS-1:0] thread = m_cmpl_thread[p*THREAD_BITS+:THREAD_BITS];
@@ -660,7 +694,7 @@ module pyr_formal_top #(
   // hold register, so the completion is due by X+L+2. A flush up to X+L+1
   // excuses it, and a missed load leaves this check for the fill path. The
   // count reads 1 in the cycle after the issue.
-`ifdef PYR_FORMAL_CMPL
+`ifdef PYR_FORMAL_TIME
   generate
     for (m = 0; m < MICRO_OPS; m = m + 1) begin : g_time
       wire [WAIT_BITS-1:0] waited = wait_reg[m*WAIT_BITS+:WAIT_BITS];
@@ -670,6 +704,222 @@ module pyr_formal_top #(
       assert property (@(posedge clk) rst || !waiting_reg[m] || waited < deadline || completing[m]);
     end
   endgenerate
+`endif
+
+  // Helper invariants
+`ifdef PYR_FORMAL_LEMMAS
+  // Gather the micro-op holders of each port past the read stage
+  localparam FLIGHT_HOLDERS = LAT_MAX + 5;
+  localparam FILL_STAGES = LAT_MAX + ((READ_PORTS == 1) ? 1 : 0) + 4;
+
+  wire [ISSUE_WIDTH*FLIGHT_HOLDERS-1:0] flight_valid;
+  wire [ISSUE_WIDTH*FLIGHT_HOLDERS*THREAD_BITS-1:0] flight_thread;
+  wire [ISSUE_WIDTH*FLIGHT_HOLDERS*ROB_BITS-1:0] flight_rob;
+  wire [ISSUE_WIDTH*(LAT_MAX+1)-1:0] flight_spec_any;
+  wire [ISSUE_WIDTH*(LAT_MAX+1)*4*LOAD_PORTS-1:0] flight_spec;
+  wire [ISSUE_WIDTH*(LAT_LOAD-1)-1:0] load_valid;
+  wire [ISSUE_WIDTH*(LAT_LOAD-1)*4-1:0] load_slot;
+  wire [ISSUE_WIDTH*(LAT_LOAD-1)*THREAD_BITS-1:0] load_thread;
+  wire [ISSUE_WIDTH*(LAT_LOAD-1)*ROB_BITS-1:0] load_rob;
+  wire [ISSUE_WIDTH-1:0] resolve_valid;
+  wire [ISSUE_WIDTH-1:0] resolve_hit;
+  wire [ISSUE_WIDTH*4-1:0] resolve_slot;
+  wire [ISSUE_WIDTH*THREAD_BITS-1:0] resolve_thread;
+  wire [ISSUE_WIDTH*ROB_BITS-1:0] resolve_rob;
+
+  generate
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_holders
+      localparam BASE = p * FLIGHT_HOLDERS;
+
+      assign flight_valid[BASE+:FLIGHT_HOLDERS] = {
+        dut.u_byp.gen_port[p].u_port.issue_valid_reg,
+        dut.u_byp.gen_port[p].u_port.hold_valid_reg,
+        dut.u_byp.gen_port[p].u_port.direct_cmpl_valid_reg,
+        dut.u_byp.gen_port[p].u_port.held_cmpl_valid_reg,
+        dut.u_byp.gen_port[p].u_port.flight_valid_reg
+      };
+      assign flight_thread[BASE*THREAD_BITS+:FLIGHT_HOLDERS*THREAD_BITS] = {
+        dut.u_byp.gen_port[p].u_port.issue_thread_reg,
+        dut.u_byp.gen_port[p].u_port.hold_thread_reg,
+        dut.u_byp.gen_port[p].u_port.direct_cmpl_thread_reg,
+        dut.u_byp.gen_port[p].u_port.held_cmpl_thread_reg,
+        dut.u_byp.gen_port[p].u_port.flight_thread_reg
+      };
+      assign flight_rob[BASE*ROB_BITS+:FLIGHT_HOLDERS*ROB_BITS] = {
+        dut.u_byp.gen_port[p].u_port.issue_rob_reg,
+        dut.u_byp.gen_port[p].u_port.hold_rob_reg,
+        dut.u_byp.gen_port[p].u_port.direct_cmpl_rob_reg,
+        dut.u_byp.gen_port[p].u_port.held_cmpl_rob_reg,
+        dut.u_byp.gen_port[p].u_port.flight_rob_reg
+      };
+      assign flight_spec[p*(LAT_MAX+1)*4*LOAD_PORTS+:(LAT_MAX+1)*4*LOAD_PORTS] =
+          dut.u_byp.gen_port[p].u_port.flight_spec_reg;
+
+      if (PORT_CLASSES[3*p+2]) begin : g_load
+        assign load_valid[p*(LAT_LOAD-1)+:LAT_LOAD-1] = dut.u_repair.g_load[p].g_port.stage_valid_reg;
+        assign load_slot[p*(LAT_LOAD-1)*4+:(LAT_LOAD-1)*4] = dut.u_repair.g_load[p].g_port.stage_slot_reg;
+        assign load_thread[p*(LAT_LOAD-1)*THREAD_BITS+:(LAT_LOAD-1)*THREAD_BITS] =
+            dut.u_repair.g_load[p].g_port.stage_thread_reg;
+        assign load_rob[p*(LAT_LOAD-1)*ROB_BITS+:(LAT_LOAD-1)*ROB_BITS] =
+            dut.u_repair.g_load[p].g_port.stage_rob_reg;
+        assign resolve_valid[p] = dut.u_repair.g_load[p].g_port.resolve_valid_reg;
+        assign resolve_hit[p] = dut.u_repair.g_load[p].g_port.resolve_hit_reg;
+        assign resolve_slot[p*4+:4] = dut.u_repair.g_load[p].g_port.resolve_slot_reg;
+        assign resolve_thread[p*THREAD_BITS+:THREAD_BITS] = dut.u_repair.g_load[p].g_port.resolve_thread_reg;
+        assign resolve_rob[p*ROB_BITS+:ROB_BITS] = dut.u_repair.g_load[p].g_port.resolve_rob_reg;
+      end else begin : g_plain
+        assign load_valid[p*(LAT_LOAD-1)+:LAT_LOAD-1] = '0;
+        assign load_slot[p*(LAT_LOAD-1)*4+:(LAT_LOAD-1)*4] = '0;
+        assign load_thread[p*(LAT_LOAD-1)*THREAD_BITS+:(LAT_LOAD-1)*THREAD_BITS] = '0;
+        assign load_rob[p*(LAT_LOAD-1)*ROB_BITS+:(LAT_LOAD-1)*ROB_BITS] = '0;
+        assign resolve_valid[p] = 1'b0;
+        assign resolve_hit[p] = 1'b0;
+        assign resolve_slot[p*4+:4] = '0;
+        assign resolve_thread[p*THREAD_BITS+:THREAD_BITS] = '0;
+        assign resolve_rob[p*ROB_BITS+:ROB_BITS] = '0;
+      end
+
+      for (genvar slot = 0; slot <= LAT_MAX; slot = slot + 1) begin : g_spec
+        assign flight_spec_any[p*(LAT_MAX+1)+slot] =
+            |dut.u_byp.gen_port[p].u_port.flight_spec_reg[slot*4*LOAD_PORTS+:4*LOAD_PORTS];
+      end
+    end
+  endgenerate
+
+  pyr_formal_lemmas #(
+      .THREADS(THREADS),
+      .PREGS(PREGS),
+      .BANKS(BANKS),
+      .READ_PORTS(READ_PORTS),
+      .WRITE_PORTS(WRITE_PORTS),
+      .ISSUE_WIDTH(ISSUE_WIDTH),
+      .DATA_BITS(DATA_BITS),
+      .IQ_ENTRIES(IQ_ENTRIES),
+      .IQ_THREAD_CAP(IQ_THREAD_CAP),
+      .LAT_ALU(LAT_ALU),
+      .LAT_MUL(LAT_MUL),
+      .LAT_LOAD(LAT_LOAD),
+      .BYPASS_SKIP(BYPASS_SKIP),
+      .READ_SHARE(READ_SHARE),
+      .PORT_CLASSES(PORT_CLASSES),
+      .ROB_BITS(ROB_BITS),
+      .OP_BITS(OP_BITS),
+      .GUARD_KILLS(GUARD_KILLS),
+      .GUARD_WAIT(GUARD_WAIT),
+      .FILL_STAGES(FILL_STAGES),
+      .FLIGHT_HOLDERS(FLIGHT_HOLDERS),
+      .STAGES(LAT_MAX),
+      .SPEC_BITS(4 * LOAD_PORTS),
+      .WRITE_COLUMNS(LAT_MAX - LAT_MIN + ((READ_PORTS == 1) ? 1 : 0) + 2),
+      .DRAIN_CYCLES(LAT_MAX - LAT_MIN + ((READ_PORTS == 1) ? 1 : 0) + 1),
+      .WAIT_BITS(WAIT_BITS)
+  ) lemmas (
+      .clk(clk),
+      .rst(rst),
+      .live_reg(live_reg),
+      .issued_reg(issued_reg),
+      .waiting_reg(waiting_reg),
+      .fill_owed_reg(fill_owed_reg),
+      .fill_pending_reg(fill_pending_reg),
+      .dest_valid_reg(dest_valid_reg),
+      .dest_tag_reg(dest_tag_reg),
+      .exec_valid(stage_valid_reg),
+      .exec_alive(stage_alive_reg),
+      .exec_class(stage_class_reg),
+      .exec_thread(stage_thread_reg),
+      .exec_rob(stage_rob_reg),
+      .entry_valid(dut.entry_valid),
+      .entry_waiting(dut.entry_waiting),
+      .entry_thread(dut.entry_thread),
+      .entry_rob(dut.entry_rob),
+      .entry_class(dut.entry_class),
+      .entry_dest_valid(dut.entry_dest_valid),
+      .entry_dest_tag(dut.entry_dest_tag),
+      .entry_port(dut.entry_port),
+      .entry_src0_valid(dut.entry_src0_valid),
+      .entry_src0_tag(dut.entry_src0_tag),
+      .entry_src1_valid(dut.entry_src1_valid),
+      .entry_src1_tag(dut.entry_src1_tag),
+      .entry_two_beat(dut.entry_two_beat),
+      .age_same_port(dut.u_sched.u_age.same_port),
+      .age_same_thread(dut.u_sched.u_age.same_thread),
+      .ar_valid(dut.ar_valid),
+      .ar_entry(dut.ar_entry),
+      .ar_thread(dut.ar_thread),
+      .ar_rob(dut.ar_rob),
+      .ar_class(dut.ar_class),
+      .ar_dest_valid(dut.ar_dest_valid),
+      .ar_dest_tag(dut.ar_dest_tag),
+      .ar_older(dut.ar_older),
+      .ar_src0_valid(dut.ar_src0_valid),
+      .ar_src0_tag(dut.ar_src0_tag),
+      .ar_src1_valid(dut.ar_src1_valid),
+      .ar_src1_tag(dut.ar_src1_tag),
+      .ar_two_beat(dut.ar_two_beat),
+      .ar_spec_self(dut.ar_spec_self),
+      .rd_valid(dut.rd_valid),
+      .rd_entry(dut.rd_entry),
+      .rd_thread(dut.rd_thread),
+      .rd_rob(dut.rd_rob),
+      .rd_class(dut.rd_class),
+      .rd_dest_valid(dut.rd_dest_valid),
+      .rd_dest_tag(dut.rd_dest_tag),
+      .rd_src0_valid(dut.rd_src0_valid),
+      .rd_src0_tag(dut.rd_src0_tag),
+      .rd_src1_valid(dut.rd_src1_valid),
+      .rd_src1_tag(dut.rd_src1_tag),
+      .rd_two_beat(dut.rd_two_beat),
+      .rd_spec_self(dut.rd_spec_self),
+      .buffer_valid(dut.u_arb.u_fill.valid_reg),
+      .buffer_thread(dut.u_arb.u_fill.thread_reg),
+      .buffer_rob(dut.u_arb.u_fill.rob_reg),
+      .stage_valid(dut.u_byp.u_fill.stage_valid_reg),
+      .stage_thread(dut.u_byp.u_fill.stage_thread_reg),
+      .stage_rob(dut.u_byp.u_fill.stage_rob_reg),
+      .fill_cmpl_valid(dut.u_byp.u_fill.cmpl_valid_reg),
+      .fill_cmpl_thread(dut.u_byp.u_fill.cmpl_thread_reg),
+      .fill_cmpl_rob(dut.u_byp.u_fill.cmpl_rob_reg),
+      .issuing(issuing),
+      .issue_valid(m_issue_valid),
+      .issue_thread(m_issue_thread),
+      .issue_rob(m_issue_rob),
+      .issue_class(m_issue_class),
+      .flight_valid(flight_valid),
+      .flight_thread(flight_thread),
+      .flight_rob(flight_rob),
+      .flight_spec_any(flight_spec_any),
+      .flight_spec(flight_spec),
+      .load_valid(load_valid),
+      .load_slot(load_slot),
+      .load_thread(load_thread),
+      .load_rob(load_rob),
+      .resolve_valid(resolve_valid),
+      .resolve_hit(resolve_hit),
+      .resolve_slot(resolve_slot),
+      .resolve_thread(resolve_thread),
+      .resolve_rob(resolve_rob),
+      .exec_miss(stage_miss_reg),
+      .busy(dut.u_sched.busy_reg),
+      .second_beat(dut.u_sched.second_beat_reg),
+      .rd_last(dut.rd_last),
+      .guard_active(dut.u_sched.u_guard.active_reg),
+      .guard_draining(dut.u_sched.u_guard.draining_reg),
+      .guard_drain(3'(dut.u_sched.u_guard.drain_reg)),
+      .guard_entry(dut.u_sched.u_guard.entry_reg),
+`ifdef PYR_FORMAL_GUARD
+      .guard_cycles(5'(dut.u_sched.u_formal_guard.active_reg)),
+`else
+      .guard_cycles(5'd0),
+`endif
+      .source_ready(dut.u_sched.ready_reg),
+      .source_spec(dut.u_sched.spec_reg),
+      .source_wake(dut.u_sched.wake_age_reg),
+      .ar_spec(dut.ar_spec),
+      .write_table(dut.u_arb.u_write.table_reg),
+      .bank_busy(dut.u_arb.bank_busy_reg),
+      .wait_count(wait_reg),
+      .op_class(class_reg)
+  );
 `endif
 
   // Events the runs must be able to reach

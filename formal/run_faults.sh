@@ -6,16 +6,18 @@ cd "$(dirname "$0")/.."
 
 out=build/formal/faults
 
-# Each fault renames one unit in a copy of the RTL and wraps it in a module of
-# the old name that changes one connection. Fields: name, unit, task, the
-# property expected to fail, and the connection the wrapper makes in place of
-# the plain one.
+# Each fault changes one line of one unit in a copy of the RTL. A wrap fault
+# renames the unit and wraps it in a module of the old name that makes one
+# connection in place of the plain one. An edit fault replaces one line of
+# the unit. Fields: name, kind, unit, task, the property expected to fail,
+# then the connection, or the line and its replacement split by a bar.
 faults=(
-  "bank_busy_lost pyr_arb_read read read_slot_row .bank_busy('0)"
-  "hold_lost pyr_byp write write_bank_limit .rd_hold('0)"
-  "flush_lost pyr_byp cmpl cmpl_live .s_flush_valid(1'b0)"
-  "result_lost pyr_byp cmpl cmpl_in_time .s_result_valid(s_result_valid&~ISSUE_WIDTH'(1))"
-  "read_conflict_stuck pyr_repair guard guard_span .rd_conflict_read(rd_valid)"
+  "bank_busy_lost wrap pyr_arb_read read read_slot_row .bank_busy('0)"
+  "hold_lost wrap pyr_byp write write_bank_limit .rd_hold('0)"
+  "flush_lost wrap pyr_byp cmpl cmpl_live .s_flush_valid(1'b0)"
+  "kill_lost wrap pyr_byp kill kill_write_direct .rd_pass(rd_valid&rd_last&~rd_flush)"
+  "read_conflict_stuck wrap pyr_repair guard guard_span_exact .rd_conflict_read(rd_valid)"
+  "turn_kept edit pyr_sched_guard progress progress_bound pointer_reg  <= pointer_next;|pointer_reg  <= pointer_reg;"
 )
 
 only=${1:-}
@@ -23,12 +25,8 @@ passed=0
 failed=0
 
 # Write a copy of the RTL with one unit wrapped
-make_copy() {
-  local dir=$1 unit=$2 connection=$3 file
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp rtl/*.v rtl/*.vh rtl/pyr.f "$dir/"
-  file=$dir/$unit.v
+wrap_unit() {
+  local dir=$1 unit=$2 connection=$3 file=$1/$2.v
   {
     # Wrapper: the unit's own header, then the renamed unit
     sed -n '1,/^);/p' "rtl/$unit.v" | sed '1d'
@@ -50,12 +48,40 @@ make_copy() {
   mv "$file.new" "$file"
 }
 
+# Write a copy of the RTL with one line of a unit replaced, and fail if the
+# line is not there exactly once
+edit_unit() {
+  local dir=$1 unit=$2 change=$3 file=$1/$2.v line replacement count
+  line=${change%%|*}
+  replacement=${change#*|}
+  count=$(grep -cF -- "$line" "$file")
+  if [ "$count" -ne 1 ]; then
+    echo "  the line '$line' occurs $count times in $unit.v"
+    return 1
+  fi
+  awk -v line="$line" -v replacement="$replacement" '{
+    at = index($0, line)
+    if (at > 0) $0 = substr($0, 1, at - 1) replacement substr($0, at + length(line))
+    print
+  }' "$file" > "$file.new" && mv "$file.new" "$file"
+}
+
 for fault in "${faults[@]}"; do
-  read -r name unit task property connection <<< "$fault"
+  read -r name kind unit task property change <<< "$fault"
   if [ -n "$only" ] && [ "$only" != "$name" ]; then continue; fi
-  echo "fault $name: $unit gets $connection, expected to fail $property in task $task"
-  make_copy "$out/$name/rtl" "$unit" "$connection"
-  bash formal/run_formal.sh --out "$out/$name" --rtl "$out/$name/rtl" --tasks "$task" \
+  echo "fault $name: $kind $unit ($change), expected to fail $property in task $task"
+  dir=$out/$name/rtl
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp rtl/*.v rtl/*.vh rtl/pyr.f "$dir/"
+  if [ "$kind" = wrap ]; then
+    wrap_unit "$dir" "$unit" "$change"
+  elif ! edit_unit "$dir" "$unit" "$change"; then
+    failed=$((failed + 1))
+    echo "FAIL  fault $name could not be applied"
+    continue
+  fi
+  bash formal/run_formal.sh --out "$out/$name" --rtl "$dir" --tasks "$task" \
     --expect-fail 2>&1 | tee "$out/$name/run.log" | sed "s/^/  /"
   code=$?
   if [ $code -eq 0 ] && grep -q "failing:.*\b$property\b" "$out/$name/run.log"; then

@@ -7,7 +7,7 @@ root=$PWD
 
 out=build/formal
 rtl=rtl
-tasks="read write cmpl guard reach"
+tasks="read write cmpl kill guard progress reach"
 expect=pass
 task_timeout=900
 
@@ -16,8 +16,9 @@ while [ $# -gt 0 ]; do
     --out) out=$2; shift 2 ;;
     --rtl) rtl=$2; shift 2 ;;
     --tasks) tasks=$2; shift 2 ;;
+    --timeout) task_timeout=$2; shift 2 ;;
     --expect-fail) expect=fail; shift ;;
-    *) echo "usage: formal/run_formal.sh [--out DIR] [--rtl DIR] [--tasks LIST] [--expect-fail]" >&2
+    *) echo "usage: formal/run_formal.sh [--out DIR] [--rtl DIR] [--tasks LIST] [--timeout S] [--expect-fail]" >&2
        exit 2 ;;
   esac
 done
@@ -65,7 +66,7 @@ plain_option() {
 }
 
 # Check the tools before anything else
-for tool in yosys sby yosys-smtbmc yices-smt2 timeout; do
+for tool in yosys sby yosys-smtbmc yices-smt2 bitwuzla timeout; do
   if ! command -v "$tool" > /dev/null; then
     record "tool $tool" fail "not found on PATH"
   fi
@@ -86,41 +87,82 @@ if ! options=$(build_options); then
   exit 1
 fi
 
-# List the sources with absolute paths, the RTL taken from the chosen folder
+# List the sources with absolute paths, the RTL taken from the chosen folder.
+# The block tasks read every unit, and the progress task the guard alone.
 rtl_abs=$(cd "$rtl" && pwd)
 {
   echo "+incdir+$rtl_abs"
   grep -v '^+' rtl/pyr.f | while read -r file; do
     [ -n "$file" ] && echo "$rtl_abs/$(basename "$file")"
   done
-  for file in pyr_formal_read.sv pyr_formal_write.sv pyr_formal_progress.sv \
-      pyr_formal_top.sv pyr_formal_binds.sv; do
+  for file in pyr_formal_lemmas.sv pyr_formal_read.sv pyr_formal_write.sv pyr_formal_kill.sv \
+      pyr_formal_guard.sv pyr_formal_progress.sv pyr_formal_top.sv pyr_formal_binds.sv; do
     echo "$root/formal/$file"
   done
   for option in $options; do
     plain_option "$option"
   done
 } > "$out/files.f"
+{
+  echo "+incdir+$rtl_abs"
+  echo "$rtl_abs/pyr_sched_guard.v"
+  for file in pyr_formal_guard.sv pyr_formal_progress.sv pyr_formal_guard_top.sv; do
+    echo "$root/formal/$file"
+  done
+  for option in $options; do
+    plain_option "$option"
+  done
+} > "$out/guard.f"
 echo "proof build: $(echo $options | tr '\n' ' ')"
 echo "sources: $rtl_abs"
 
+# Read a task's option from the SymbiYosys file
+task_option() {
+  local task=$1 name=$2
+  sed -n "s/^$task: $name  *//p" formal/pyr.sby | head -n 1
+}
+
+# Describe how a task ended: the method, its depth and what it reached
+task_method() {
+  local task=$1 log=$2 mode depth closed covered total
+  mode=$(task_option "$task" mode)
+  depth=$(task_option "$task" depth)
+  case "$mode" in
+    prove)
+      closed=$(grep -o 'Trying induction in step [0-9]*' "$log" | tail -n 1 | grep -o '[0-9]*$')
+      if grep -q 'successful proof by k-induction' "$log" && [ -n "$closed" ]; then
+        echo "k-induction, depth $depth, closed at k = $((depth - closed))"
+      else
+        echo "k-induction, depth $depth, not closed"
+      fi ;;
+    bmc)
+      echo "bmc, depth $depth, proves nothing past it" ;;
+    cover)
+      covered=$(grep -c 'Reached cover statement' "$log")
+      total=$(grep -c 'cover property' formal/pyr_formal_top.sv)
+      echo "cover, depth $depth, $covered of $total reached" ;;
+    *)
+      echo "mode ${mode:-missing}" ;;
+  esac
+}
+
 # Run one task and judge it from the status SymbiYosys writes
 run_task() {
-  local task=$1 dir=$out/$1 start=$SECONDS status detail failing
+  local task=$1 dir=$out/$1 start=$SECONDS status detail failing code elapsed
   rm -rf "$dir"
   mkdir -p "$dir"
   cp formal/pyr.sby "$dir/pyr.sby"
-  cp "$out/files.f" "$dir/files.f"
+  cp "$out/files.f" "$out/guard.f" "$dir/"
   echo "start $task"
   (cd "$dir" && TMPDIR=/tmp timeout "$task_timeout" sby -f pyr.sby "$task" > sby.log 2>&1)
-  local code=$?
-  local elapsed=$((SECONDS - start))
-  status=$(cat "$dir/pyr_$task/status" 2>/dev/null | awk '{print $1}')
+  code=$?
+  elapsed=$((SECONDS - start))
+  status=$(awk '{print $1}' "$dir/pyr_$task/status" 2>/dev/null)
   failing=$(grep -o 'failed assertion [^ ]*' "$dir/sby.log" | sed 's/.*\.//' | sort -u | tr '\n' ' ')
   if [ $code -eq 124 ]; then
     status=TIMEOUT
   fi
-  detail="$status in ${elapsed} s"
+  detail="$(task_method "$task" "$dir/sby.log"), ${status:-no status} in ${elapsed} s"
   [ -n "$failing" ] && detail="$detail, failing: ${failing% }"
   if [ "$expect" = pass ]; then
     if [ "$status" = PASS ]; then
