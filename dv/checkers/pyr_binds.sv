@@ -33,6 +33,9 @@ bind pyr_top pyr_write_chk #(`PYR_CHECK_PARAMS) u_write_chk (.*);
 // Progress of each thread's watched micro-op
 bind pyr_top pyr_progress_chk #(`PYR_CHECK_PARAMS) u_progress_chk (.*);
 
+// Progress guard inputs, span and bound, counting a flush as leaving
+bind pyr_sched pyr_guard_chk #(`PYR_CHECK_PARAMS) u_guard_chk (.*);
+
 // Bank read ports of the read stage
 bind pyr_arb pyr_bank_read_chk #(`PYR_CHECK_PARAMS) u_bank_read_chk (.*);
 

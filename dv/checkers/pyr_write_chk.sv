@@ -32,6 +32,8 @@ module pyr_write_chk #(
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] rd_rob,
     input wire [ISSUE_WIDTH-1:0] rd_dest_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] rd_dest_tag,
+    input wire [ISSUE_WIDTH*2-1:0] rd_class,
+    input wire [ISSUE_WIDTH-1:0] rd_hold,
 
     // Issue ports
     input wire [ISSUE_WIDTH-1:0] m_issue_valid,
@@ -194,6 +196,80 @@ module pyr_write_chk #(
 
     `PYR_ASSERT(write_owed, wr_valid[k], writer.valid && int'(writer.port) == PORT)
     `PYR_ASSERT(write_not_flushed, wr_valid[k] && writer.valid, !removed(writer.thread, writer.rob))
+  end
+
+  // Micro-ops that left their read stage, by port and cycles since
+  //
+  // Age a holds the micro-op that passed a cycles ago. Its direct write is
+  // due at age L + 1 and its held write at age L + 2. A flush or a load miss
+  // takes it out, so a write no passed micro-op owes shows a killed, flushed
+  // or missed micro-op being written.
+  localparam AGES = LAT_MAX + 2;
+
+  typedef struct packed {
+    logic owed;
+    logic [CLASS_BITS-1:0] op_class;
+    logic dest_valid;
+    logic [TAG_BITS-1:0] tag;
+    logic hold;
+    logic [THREAD_BITS-1:0] thread;
+    logic [ROB_BITS-1:0] rob;
+  } passed_t;
+
+  for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_kill
+    localparam LOAD_PORT = PORT_CLASSES[p*MASK_BITS+MASK_LOAD];
+    localparam LOAD_INDEX = pyr_load_index(PORT_CLASSES, p);
+
+    passed_t passed_reg[AGES];
+    logic [AGES-1:0] gone;
+    logic direct_owed;
+    logic held_owed;
+
+    always_comb begin
+      direct_owed = 1'b0;
+      held_owed = 1'b0;
+      for (int a = 0; a < AGES; a++) begin
+        gone[a] = removed(passed_reg[a].thread, passed_reg[a].rob);
+        if (LOAD_PORT && a + 1 == LDRES_DELAY + 1 && passed_reg[a].op_class == CLASS_LOAD
+            && s_ldres_valid[LOAD_INDEX] && !s_ldres_hit[LOAD_INDEX]) begin
+          gone[a] = 1'b1;
+        end
+        if (passed_reg[a].owed && !removed(passed_reg[a].thread, passed_reg[a].rob)
+            && passed_reg[a].dest_valid) begin
+          if (!passed_reg[a].hold && pyr_latency(passed_reg[a].op_class) + 1 == a + 1
+              && passed_reg[a].tag == wr_tag[p*TAG_BITS+:TAG_BITS]) begin
+            direct_owed = 1'b1;
+          end
+          if (passed_reg[a].hold && pyr_latency(passed_reg[a].op_class) + 2 == a + 1
+              && passed_reg[a].tag == wr_tag[(ISSUE_WIDTH+p)*TAG_BITS+:TAG_BITS]) begin
+            held_owed = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        for (int a = 0; a < AGES; a++) passed_reg[a] <= '0;
+      end else begin
+        passed_reg[0] <= '{
+            owed: rd_pass[p],
+            op_class: rd_class[p*CLASS_BITS+:CLASS_BITS],
+            dest_valid: rd_dest_valid[p],
+            tag: rd_dest_tag[p*TAG_BITS+:TAG_BITS],
+            hold: rd_hold[p],
+            thread: rd_thread[p*THREAD_BITS+:THREAD_BITS],
+            rob: rd_rob[p*ROB_BITS+:ROB_BITS]
+        };
+        for (int a = 1; a < AGES; a++) begin
+          passed_reg[a] <= passed_reg[a-1];
+          if (gone[a-1]) passed_reg[a].owed <= 1'b0;
+        end
+      end
+    end
+
+    `PYR_ASSERT(kill_write_direct, wr_valid[p], direct_owed)
+    `PYR_ASSERT(kill_write_held, wr_valid[ISSUE_WIDTH+p], held_owed)
   end
 
 endmodule
