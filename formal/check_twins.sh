@@ -27,6 +27,8 @@ twins=(
   "cmpl_live u_top_chk cmpl"
   "cmpl_issued u_top_chk cmpl"
   "cmpl_distinct u_top_chk cmpl"
+  "result_once u_top_chk cmpl"
+  "cmpl_in_time u_top_chk cmpl"
   "kill_write_direct u_write_chk kill"
   "kill_write_held u_write_chk kill"
   "guard_span_exact u_guard_chk guard"

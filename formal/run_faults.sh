@@ -9,15 +9,18 @@ out=build/formal/faults
 # Each fault changes one line of one unit in a copy of the RTL. A wrap fault
 # renames the unit and wraps it in a module of the old name that makes one
 # connection in place of the plain one. An edit fault replaces one line of
-# the unit. Fields: name, kind, unit, task, the property expected to fail,
-# then the connection, or the line and its replacement split by a bar.
+# the unit. Each is run as a bounded check from reset to the depth given.
+# Fields: name, kind, unit, task, depth, the property expected to fail, then
+# the connection, or the line and its replacement split by a bar.
 faults=(
-  "bank_busy_lost wrap pyr_arb_read read read_slot_row .bank_busy('0)"
-  "hold_lost wrap pyr_byp write write_bank_limit .rd_hold('0)"
-  "flush_lost wrap pyr_byp cmpl cmpl_live .s_flush_valid(1'b0)"
-  "kill_lost wrap pyr_byp kill kill_write_direct .rd_pass(rd_valid&rd_last&~rd_flush)"
-  "read_conflict_stuck wrap pyr_repair guard guard_span_exact .rd_conflict_read(rd_valid)"
-  "turn_kept edit pyr_sched_guard progress progress_bound pointer_reg  <= pointer_next;|pointer_reg  <= pointer_reg;"
+  "bank_busy_lost wrap pyr_arb_read read 10 read_slot_row .bank_busy('0)"
+  "hold_lost wrap pyr_byp write 12 write_bank_limit .rd_hold('0)"
+  "flush_lost wrap pyr_byp cmpl 12 cmpl_live .s_flush_valid(1'b0)"
+  "result_lost wrap pyr_byp cmpl 12 cmpl_in_time .s_result_valid(s_result_valid&~ISSUE_WIDTH'(1))"
+  "kill_lost wrap pyr_byp kill 12 kill_write_direct .rd_pass(rd_valid&rd_last&~rd_flush)"
+  "pass_kept wrap pyr_iq guard 12 guard_leave_gone .rd_pass('0)"
+  "read_conflict_stuck wrap pyr_repair guard 30 guard_span_exact .rd_conflict_read(rd_valid)"
+  "turn_kept edit pyr_sched_guard progress 80 progress_bound pointer_reg  <= pointer_next;|pointer_reg  <= pointer_reg;"
 )
 
 only=${1:-}
@@ -67,7 +70,7 @@ edit_unit() {
 }
 
 for fault in "${faults[@]}"; do
-  read -r name kind unit task property change <<< "$fault"
+  read -r name kind unit task depth property change <<< "$fault"
   if [ -n "$only" ] && [ "$only" != "$name" ]; then continue; fi
   echo "fault $name: $kind $unit ($change), expected to fail $property in task $task"
   dir=$out/$name/rtl
@@ -82,7 +85,7 @@ for fault in "${faults[@]}"; do
     continue
   fi
   bash formal/run_formal.sh --out "$out/$name" --rtl "$dir" --tasks "$task" \
-    --expect-fail 2>&1 | tee "$out/$name/run.log" | sed "s/^/  /"
+    --expect-fail --fault-depth "$depth" 2>&1 | tee "$out/$name/run.log" | sed "s/^/  /"
   code=$?
   if [ $code -eq 0 ] && grep -q "failing:.*\b$property\b" "$out/$name/run.log"; then
     passed=$((passed + 1))

@@ -9,6 +9,7 @@ out=build/formal
 rtl=rtl
 tasks="read write cmpl kill guard progress reach"
 expect=pass
+fault_depth=""
 task_timeout=900
 
 while [ $# -gt 0 ]; do
@@ -18,7 +19,9 @@ while [ $# -gt 0 ]; do
     --tasks) tasks=$2; shift 2 ;;
     --timeout) task_timeout=$2; shift 2 ;;
     --expect-fail) expect=fail; shift ;;
-    *) echo "usage: formal/run_formal.sh [--out DIR] [--rtl DIR] [--tasks LIST] [--timeout S] [--expect-fail]" >&2
+    --fault-depth) fault_depth=$2; shift 2 ;;
+    *) echo "usage: formal/run_formal.sh [--out DIR] [--rtl DIR] [--tasks LIST] [--timeout S]" \
+         "[--expect-fail [--fault-depth N]]" >&2
        exit 2 ;;
   esac
 done
@@ -127,6 +130,10 @@ task_method() {
   local task=$1 log=$2 mode depth closed covered total
   mode=$(task_option "$task" mode)
   depth=$(task_option "$task" depth)
+  if [ -n "$fault_depth" ]; then
+    mode=bmc
+    depth=$fault_depth
+  fi
   case "$mode" in
     prove)
       closed=$(grep -o 'Trying induction in step [0-9]*' "$log" | tail -n 1 | grep -o '[0-9]*$')
@@ -136,7 +143,7 @@ task_method() {
         echo "k-induction, depth $depth, not closed"
       fi ;;
     bmc)
-      echo "bmc, depth $depth, proves nothing past it" ;;
+      echo "bmc, depth $depth" ;;
     cover)
       covered=$(grep -c 'Reached cover statement' "$log")
       total=$(grep -c 'cover property' formal/pyr_formal_top.sv)
@@ -152,6 +159,13 @@ run_task() {
   rm -rf "$dir"
   mkdir -p "$dir"
   cp formal/pyr.sby "$dir/pyr.sby"
+
+  # Look for a fault with a bounded run from reset, without the helper
+  # invariants, so that the property itself fails first
+  if [ -n "$fault_depth" ]; then
+    sed -i -e "s/^$task: mode prove\$/$task: mode bmc/" -e "s/^$task: depth .*/$task: depth $fault_depth/" \
+      -e "/^$task: read_slang/s/ -DPYR_FORMAL_LEMMAS//" "$dir/pyr.sby"
+  fi
   cp "$out/files.f" "$out/guard.f" "$dir/"
   echo "start $task"
   (cd "$dir" && TMPDIR=/tmp timeout "$task_timeout" sby -f pyr.sby "$task" > sby.log 2>&1)

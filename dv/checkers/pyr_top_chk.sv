@@ -39,6 +39,10 @@ module pyr_top_chk #(
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     input wire [ISSUE_WIDTH*2-1:0] m_issue_class,
 
+    // Load resolution
+    input wire [pyr_load_ports(PORT_CLASSES)-1:0] s_ldres_valid,
+    input wire [pyr_load_ports(PORT_CLASSES)-1:0] s_ldres_hit,
+
     // Flush
     input wire s_flush_valid,
     input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
@@ -235,5 +239,139 @@ module pyr_top_chk #(
                   cmpl_thread[k] != cmpl_thread[j] || cmpl_rob[k] != cmpl_rob[j])
     end
   end
+
+  // Check that no port owes two results in one cycle
+  logic [LAT_MAX-1:0] stage_valid[ISSUE_WIDTH];
+  logic [CLASS_BITS-1:0] stage_class[ISSUE_WIDTH][LAT_MAX];
+
+  for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_result
+    int due;
+
+    always_comb begin
+      due = 0;
+      for (int a = 0; a < LAT_MAX; a++) begin
+        if (stage_valid[p][a] && pyr_latency(stage_class[p][a]) == a + 1) due++;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        stage_valid[p] <= '0;
+      end else begin
+        stage_valid[p] <= {stage_valid[p][LAT_MAX-2:0], m_issue_valid[p]};
+      end
+      stage_class[p][0] <= issue_class[p];
+      for (int a = 1; a < LAT_MAX; a++) stage_class[p][a] <= stage_class[p][a-1];
+    end
+
+    `PYR_ASSERT(result_once, 1'b1, due <= 1)
+  end
+
+  // Check that an issued micro-op completes by X+L+2
+  //
+  // The count reads 1 in the cycle after the issue. A flush up to X+L+1
+  // excuses the micro-op, and a load that missed leaves for the fill path.
+  localparam WAIT_BITS = $clog2(LAT_MAX + 3);
+  localparam LDRES_DELAY = LAT_LOAD - 2;
+
+  logic [MICRO_OPS-1:0] waiting_reg;
+  logic [WAIT_BITS-1:0] waited_reg[MICRO_OPS];
+  logic [CLASS_BITS-1:0] wait_class[MICRO_OPS];
+  logic [MICRO_OPS-1:0] missed_reg;
+  logic [MICRO_OPS-1:0] missed;
+  logic [MICRO_OPS-1:0] completing;
+  logic [MICRO_OPS-1:0] issuing;
+  logic [MICRO_OPS-1:0] flushed;
+
+  // Issue port of each load port
+  function automatic int load_port_issue(input int index);
+    int count = 0;
+    for (int p = 0; p < ISSUE_WIDTH; p++) begin
+      if (PORT_CLASSES[p*MASK_BITS+MASK_LOAD]) begin
+        if (count == index) return p;
+        count++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Loads on their way to their resolution
+  logic [LDRES_DELAY-1:0] load_valid[LOAD_PORTS];
+  logic [THREAD_BITS-1:0] load_thread[LOAD_PORTS][LDRES_DELAY];
+  logic [ROB_BITS-1:0] load_rob[LOAD_PORTS][LDRES_DELAY];
+
+  for (genvar n = 0; n < LOAD_PORTS; n++) begin : g_ldres
+    localparam ISSUE_PORT = load_port_issue(n);
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        load_valid[n] <= '0;
+      end else begin
+        load_valid[n][0] <= m_issue_valid[ISSUE_PORT]
+            && issue_class[ISSUE_PORT] == CLASS_LOAD;
+        for (int i = 1; i < LDRES_DELAY; i++) load_valid[n][i] <= load_valid[n][i-1];
+      end
+      load_thread[n][0] <= issue_thread[ISSUE_PORT];
+      load_rob[n][0] <= issue_rob[ISSUE_PORT];
+      for (int i = 1; i < LDRES_DELAY; i++) begin
+        load_thread[n][i] <= load_thread[n][i-1];
+        load_rob[n][i] <= load_rob[n][i-1];
+      end
+    end
+  end
+
+  always_comb begin
+    completing = '0;
+    issuing = '0;
+    flushed = '0;
+    missed = '0;
+    for (int k = 0; k < COMPLETION_LANES; k++) begin
+      if (m_cmpl_valid[k]) completing[micro_op(cmpl_thread[k], cmpl_rob[k])] = 1'b1;
+    end
+    for (int p = 0; p < ISSUE_WIDTH; p++) begin
+      if (m_issue_valid[p]) issuing[micro_op(issue_thread[p], issue_rob[p])] = 1'b1;
+    end
+    if (s_flush_valid && int'(s_flush_thread) < THREADS) begin
+      for (int r = 0; r < ROB_IDS; r++) begin
+        if (rob_younger(ROB_BITS'(r), s_flush_rob)) flushed[int'(s_flush_thread)*ROB_IDS+r] = 1'b1;
+      end
+    end
+    for (int n = 0; n < LOAD_PORTS; n++) begin
+      if (load_valid[n][LDRES_DELAY-1] && s_ldres_valid[n] && !s_ldres_hit[n]) begin
+        missed[micro_op(load_thread[n][LDRES_DELAY-1], load_rob[n][LDRES_DELAY-1])] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      waiting_reg <= '0;
+      missed_reg  <= '0;
+    end else begin
+      waiting_reg <= (waiting_reg | (issuing & live_reg)) & ~completing & ~flushed & ~missed_reg;
+      missed_reg  <= missed;
+    end
+    for (int m = 0; m < MICRO_OPS; m++) begin
+      if (!waiting_reg[m]) begin
+        waited_reg[m] <= WAIT_BITS'(1);
+      end else if (waited_reg[m] != '1) begin
+        waited_reg[m] <= waited_reg[m] + 1'b1;
+      end
+    end
+    for (int p = 0; p < ISSUE_WIDTH; p++) begin
+      if (m_issue_valid[p]) wait_class[micro_op(issue_thread[p], issue_rob[p])] <= issue_class[p];
+    end
+  end
+
+  logic [MICRO_OPS-1:0] late;
+
+  always_comb begin
+    for (int m = 0; m < MICRO_OPS; m++) begin
+      late[m] = waiting_reg[m] && waited_reg[m] >= WAIT_BITS'(pyr_latency(wait_class[m]) + 2)
+          && !completing[m];
+    end
+  end
+
+  `PYR_ASSERT(cmpl_in_time, 1'b1, late == '0)
 
 endmodule
