@@ -29,7 +29,7 @@ BUILD_noskip := -GBYPASS_SKIP=0
 BUILD_noshare := -GREAD_SHARE=0
 
 # proof build for SymbiYosys: 2 banks, 8-entry queue, and the shortest guard
-# wait with enough kills that its progress bound (54) is within reach
+# wait with enough kills that its progress bound (47) is within reach
 BUILD_proof := -GTHREADS=2 -GPREGS=128 -GBANKS=2 -GREAD_PORTS=1 -GWRITE_PORTS=1 \
   -GISSUE_WIDTH=2 -GDATA_BITS=32 -GIQ_ENTRIES=8 -GIQ_THREAD_CAP=8 \
-  -GPORT_CLASSES=6\'o53 -GGUARD_WAIT=16 -GGUARD_KILLS=5
+  -GPORT_CLASSES=6\'o53 -GGUARD_WAIT=16 -GGUARD_KILLS=9

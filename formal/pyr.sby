@@ -19,7 +19,7 @@ kill: depth 10
 guard: mode prove
 guard: depth 6
 progress: mode prove
-progress: depth 54
+progress: depth 47
 reach: mode cover
 reach: depth 30
 

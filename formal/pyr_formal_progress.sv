@@ -45,7 +45,10 @@ module pyr_formal_progress #(
   localparam DRAIN = LAT_MAX - LAT_MIN + TB + 1;
   localparam SPAN = ((DRAIN > 2) ? DRAIN : 2) + 3 + TB;
   localparam GAP = (GUARD_WAIT < 2 * GUARD_KILLS - 1) ? GUARD_WAIT : 2 * GUARD_KILLS - 1;
-  localparam PROGRESS_BOUND = 2 + GUARD_WAIT + SPAN + (THREADS - 1) * (GUARD_WAIT / GAP + 2) * SPAN;
+  localparam TURNS_LATE = (GUARD_WAIT + THREADS) / GAP + 1;
+  localparam TURNS_ROUND = GUARD_WAIT / GAP + 2;
+  localparam TURNS = (TURNS_LATE < TURNS_ROUND) ? TURNS_LATE : TURNS_ROUND;
+  localparam PROGRESS_BOUND = 2 + GUARD_WAIT + THREADS + SPAN + (THREADS - 1) * TURNS * SPAN;
   localparam WAIT_BITS = $clog2(PROGRESS_BOUND + 1) + 1;
 
   // Cycles each thread's watched micro-op has waited

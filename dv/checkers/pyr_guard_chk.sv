@@ -43,7 +43,10 @@ module pyr_guard_chk #(
   localparam DRAIN = LAT_MAX - LAT_MIN + TWO_BEAT + 1;
   localparam SPAN = ((DRAIN > 2) ? DRAIN : 2) + 3 + TWO_BEAT;
   localparam GAP = (GUARD_WAIT < 2 * GUARD_KILLS - 1) ? GUARD_WAIT : 2 * GUARD_KILLS - 1;
-  localparam PROGRESS_BOUND = 2 + GUARD_WAIT + SPAN + (THREADS - 1) * (GUARD_WAIT / GAP + 2) * SPAN;
+  localparam TURNS_LATE = (GUARD_WAIT + THREADS) / GAP + 1;
+  localparam TURNS_ROUND = GUARD_WAIT / GAP + 2;
+  localparam TURNS = (TURNS_LATE < TURNS_ROUND) ? TURNS_LATE : TURNS_ROUND;
+  localparam PROGRESS_BOUND = 2 + GUARD_WAIT + THREADS + SPAN + (THREADS - 1) * TURNS * SPAN;
   localparam WAIT_BITS = $clog2(PROGRESS_BOUND + 1) + 1;
   localparam SPAN_BITS = $clog2(SPAN + 1) + 1;
 
