@@ -39,7 +39,7 @@ class sched_env;
   bit trace;
   int next_id;
   int late_bindings;
-  int late_selects;
+  int flush_drops;
   int removed_slot_bindings;
 
   // Arbitration and read stages as the testbench holds them
@@ -76,6 +76,7 @@ class sched_env;
 
   // Directed controls
   bit force_conflict[int];
+  bit conflict_unguarded;
   bit force_miss[int];
   int fill_delay;
 
@@ -255,17 +256,15 @@ class sched_env;
     for (int p = 0; p < W; p++) begin
       sched_uop strict[$];
       sched_uop loose[$];
-      sched_uop flushed[$];
       sched_uop any[$];
-      bit dropped;
       bit blocked_oldest;
+      bit may_idle;
       observed[p] = null;
-      model.candidates(p, at, 1, 0, strict);
-      model.candidates(p, at, 0, 0, loose);
-      model.candidates(p, at, 1, 1, flushed);
-      model.candidates(p, at, 1, 0, any, 1);
-      dropped = flushed.size() > 0 && flushed[0].state == UOP_REMOVED;
+      model.candidates(p, at, 1, strict);
+      model.candidates(p, at, 0, loose);
+      model.candidates(p, at, 1, any, 1);
       blocked_oldest = any.size() > 0 && model.collides(any[0], at, 1);
+      may_idle = guard || (model.mixed(p) && blocked_oldest) || model.maybe_blocked[p] == at;
       if (trace && (strict.size() > 0 || loose.size() > 0 || vif.ar_valid[p])) begin
         $display("  %0d select port %0d: oldest ready %0d/%0d, design %0d", at, p,
                  (strict.size() > 0) ? strict[0].id : -1, (loose.size() > 0) ? loose[0].id : -1,
@@ -274,12 +273,13 @@ class sched_env;
       if (vif.ar_valid[p]) begin
         int thread = int'(vif.ar_thread[p*THREAD_BITS+:THREAD_BITS]);
         int rob = int'(vif.ar_rob[p*ROB_BITS+:ROB_BITS]);
-        sched_uop u = model.find(thread, rob);
+        sched_uop u = model.find_selectable(thread, rob, at);
         bit oldest = (strict.size() > 0 && strict[0] == u) || (loose.size() > 0 && loose[0] == u);
         observed[p] = u;
         if (u == null) begin
           error($sformatf("port %0d selected t%0d rob 0x%0h, which is not queued", p, thread, rob));
-        end else if (u.state != UOP_WAITING || u.selectable_from > at) begin
+        end else if (u.selectable_from > at || !(u.state == UOP_WAITING || u.state == UOP_REMOVED))
+            begin
           error($sformatf("port %0d selected %s while it was not waiting", p, u.describe()));
         end else if (u.port != p) begin
           error($sformatf("port %0d selected %s, bound to port %0d", p, u.describe(), u.port));
@@ -296,30 +296,37 @@ class sched_env;
                 ));
         end else if (!guard && !oldest && !(model.mixed(p) && blocked_oldest)) begin
           error($sformatf(
-                "port %0d selected %s, but %s is older and ready",
+                "port %0d selected %s, but %s is older and ready%s",
                 p,
                 u.describe(),
-                (strict.size() > 0) ? strict[0].describe() : loose[0].describe()
+                (strict.size() > 0) ? strict[0].describe() : loose[0].describe(),
+                when(
+                    strict.size() > 0 && strict[0].state == UOP_REMOVED,
+                    " (removed by the flush of this cycle, which select does not see)"
+                )
                 ));
         end
         if (u != null) check_payload(p, u);
-      end else if (!guard && !dropped && strict.size() > 0 && !(model.mixed(
-              p
-          ) && blocked_oldest)) begin
-        error(
-            $sformatf(
-            "port %0d selected nothing while %s was ready%s", p, strict[0].describe(), results_of(p)
-            ));
-      end
-      if (!vif.ar_valid[p] && dropped) begin
-        model.phantom_result(flushed[0], at);
-        if (flushed[0].removed_cycle < at && strict.size() > 0) begin
-          if (late_selects == 0) begin
-            $display("cycle %0d: port %0d idle while %s was ready, after the last cycle's flush",
-                     at, p, strict[0].describe());
-          end
-          late_selects++;
+        if (u != null && u.state == UOP_REMOVED) begin
+          model.dropped(u, at);
+          flush_drops++;
         end
+      end else if (!may_idle && strict.size() > 0) begin
+        error($sformatf(
+              "port %0d selected nothing while %s was ready%s%s%s",
+              p,
+              strict[0].describe(),
+              results_of(
+                  p
+              ),
+              when(
+                  model.last_flush == at - 1, ", a cycle after a flush"
+              ),
+              when(
+                  strict[0].state == UOP_REMOVED,
+                  " (removed by the flush of this cycle, which select does not see)"
+              )
+              ));
       end
     end
 
@@ -591,9 +598,13 @@ class sched_env;
   function void decide_conflicts();
     for (int p = 0; p < W; p++) begin
       sched_uop u = ar_stage[p];
+      bit guarded;
       ar_conflict[p] = 0;
       if (u == null || u.state != UOP_IN_FLIGHT) continue;
-      if (force_conflict.exists(u.id) && force_conflict[u.id]) begin
+      guarded = guard_seen.exists(u.select_cycle) && guard_seen[u.select_cycle];
+      if (conflict_unguarded && !guarded) begin
+        ar_conflict[p] = 1;
+      end else if (force_conflict.exists(u.id) && force_conflict[u.id]) begin
         ar_conflict[p] = 1;
         force_conflict[u.id] = 0;
       end else if (random_events && rng.chance(conflict_pct)) begin
@@ -695,7 +706,7 @@ class sched_env;
     if (in.spec_hit != 0 || in.spec_miss != 0)
       $display("  %0d hit %h miss %h", cycle, in.spec_hit, in.spec_miss);
     if (in.fill_valid) $display("  %0d fill broadcast tag %0d", cycle, in.fill_tag);
-    if (vif.guard_active || vif.guard_fill_pause) begin
+    if (vif.guard_active || vif.guard_fill_pause || vif.guard_watch_valid != '0) begin
       $display("  %0d guard active %0d pause %0d watch %b", cycle, vif.guard_active,
                vif.guard_fill_pause, vif.guard_watch_valid);
     end
@@ -1110,6 +1121,79 @@ class sched_env;
     else expect_select(consumer, 0, producer.selections[0] + LAT_MUL, "same-group consumer");
   endtask
 
+  // Every thread's micro-ops lose their bank ports unless selected by a guard
+  //
+  // Only guarded micro-ops get through, and every thread asks for a guard
+  // after the same kills, so each round of guards serves all threads in turn.
+  // The run prints the active cycles of each guard and the idle cycles
+  // between guards, and the progress checker holds every wait to the bound.
+  task test_guard_turns();
+    sched_uop list[$];
+    string line = "";
+    int gap = (2 * GUARD_KILLS - 1 < GUARD_WAIT) ? 2 * GUARD_KILLS - 1 : GUARD_WAIT;
+    int run_length = 0;
+    int idle_run = 0;
+    int lengths[$];
+    int gaps[$];
+    int passed = 0;
+    int total;
+    bit was_active = 0;
+    string text;
+    $display("phase: four ready ALU micro-ops per thread, killed unless guarded");
+    for (int k = 0; k < 4; k++) begin
+      for (int t = 0; t < THREADS; t++) list.push_back(uop_of(t, CLASS_ALU, written(t), -1, 1, 0));
+    end
+    total = list.size();
+    conflict_unguarded = 1;
+    dispatch_all(list);
+    for (int i = 0; i < 100 * THREADS && passed < total; i++) begin
+      bit active = vif.guard_active;
+      idle(1);
+
+      // rd_pass now shows what the testbench drove in the cycle just sampled
+      if (vif.rd_pass != '0 && active) passed++;
+      if (active) begin
+        if (!was_active && lengths.size() > 0) gaps.push_back(idle_run);
+        run_length++;
+        idle_run = 0;
+      end else begin
+        if (was_active) lengths.push_back(run_length);
+        run_length = 0;
+        idle_run++;
+      end
+      was_active = active;
+      line = {line, active ? ((vif.rd_pass != '0) ? "P" : "1") : ((vif.rd_pass != '0) ? "p" : ".")};
+      if (line.len() == 100) begin
+        $display("  guard %s", line);
+        line = "";
+      end
+    end
+    if (line.len() > 0) $display("  guard %s", line);
+    conflict_unguarded = 0;
+
+    // Report and check the guard timing
+    text = "";
+    foreach (lengths[i]) text = {text, $sformatf(" %0d", lengths[i])};
+    $display("  active cycles of each guard:%s", text);
+    text = "";
+    foreach (gaps[i]) text = {text, $sformatf(" %0d", gaps[i])};
+    $display("  idle cycles between guards:%s", text);
+    if (passed < total)
+      error($sformatf("%0d of %0d micro-ops passed under a guard", passed, total));
+    foreach (lengths[i]) begin
+      if (lengths[i] > SPAN)
+        error($sformatf("guard %0d active for %0d cycles, SPAN is %0d", i, lengths[i], SPAN));
+    end
+
+    // A waiting request starts its guard after one idle cycle, and a thread
+    // asks again only after its kills, which take longer
+    foreach (gaps[i]) begin
+      string text = $sformatf("%0d idle cycles between guards %0d and %0d", gaps[i], i, i + 1);
+      if (gaps[i] != 1 && gaps[i] < gap) error({text, " while requests waited"});
+    end
+    drain(200);
+  endtask
+
   function void set_mix(string name);
     dispatch_pct = 60;
     dependent_pct = 40;
@@ -1164,6 +1248,7 @@ class sched_env;
       "withdraw": test_withdraw();
       "cancel": test_cancel();
       "same_group": test_same_group();
+      "guard_turns": test_guard_turns();
       default: error($sformatf("unknown test %s", test_name));
     endcase
     idle(2);
@@ -1172,9 +1257,8 @@ class sched_env;
       $display("note: %0d bindings counted a lower slot removed by the same cycle's flush",
                removed_slot_bindings);
     end
-    if (late_selects > 0) begin
-      error($sformatf(
-            "%0d selects lost to micro-ops removed by the last cycle's flush", late_selects));
+    if (flush_drops > 0) begin
+      $display("note: %0d selections of the flush cycle removed by that flush", flush_drops);
     end
     if (late_bindings > 0) begin
       error($sformatf(

@@ -140,22 +140,30 @@ its reason.
 - `make coverage` does not exist yet, and `make mutants` and `make formal` are
   not part of CI, because one mutant needs its own Verilator build of several
   minutes and the CI run is already past its aim.
-- A load without a destination that misses would have its fill broadcast and
-  written under whatever tag the fill carries. The interface says that tag is
-  ignored, which the design does not yet do. The tests never create such a
-  load.
+- A load without a destination that misses has its fill broadcast and written
+  under whatever tag the fill carries. The interface says that tag is ignored,
+  which the design does not yet do. The `fill_no_dest` test gives such fills
+  the tags of live registers and fails on it.
 - `perf_kill_miss` saturates when a miss kills more than 2^C - 1 micro-ops in
-  one cycle (C is `$clog2(ISSUE_WIDTH + 1)`).
+  one cycle (C is `$clog2(ISSUE_WIDTH + 1)`). The `miss_kill_count` test kills
+  2W micro-ops in one cycle on the default and t2b8 builds and fails on it.
 - A hit or miss that the load unit fails to present for a live load is dropped
-  without an error.
+  without an error. The consumers of such a load keep its speculation bit, and
+  a later load that misses in the same slot clears their source for good, so
+  they hang. The `missing_resolution` test shows the hang and fails. The port
+  checker reports a missing resolution as a protocol error in every other test.
 - The reference model checks writes through later readers and completions
   only, so a write to a wrong tag that is never read goes unseen. Two
   micro-ops without sources that share class, opcode, thread and ROB id write
   equal values.
-- `PROGRESS_BOUND` (304 cycles on the default build) is derived by hand and is
-  loose. It is checked by the bound progress checker in simulation only.
-- Mutant m08 of `dv/mutants/mutants.tsv` survives both tests tried, so no
-  test yet shows its fault and it is neither proved equivalent nor waived.
+- `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
+  each step, and no test comes near it. The longest wait that `make test`
+  measured was 73 cycles (`guard_flush default iris`). The bound relies on one
+  idle cycle between guards, which the `guard_turns` unit test checks, and it
+  is checked by the bound progress checker in simulation only.
+- Mutant m08 of `dv/mutants/mutants.tsv` is killed by the
+  `guard_unsettled_source default rowan` test, but its row still names
+  `random t2b8 dune`, which it survives.
 - Formal proofs are bounded except for the bank read ports. The progress
   bound (174 cycles at the proof build) lies beyond every proof depth, so it is
   checked only in simulation, and fill completions (first at cycle 22) are
@@ -163,7 +171,14 @@ its reason.
 - On the t1b4 build, where a port carries two classes, select sometimes
   leaves a port idle for one cycle, one or two cycles after a flush, while a
   ready micro-op waits on it. The `pyr_sched` unit testbench reports it with
-  the seeds `random ivy` and `random_heavy gneiss`, which are not in the unit
-  test list yet. No wrong value or hang has been seen with it.
-- Flushed slots of a dispatch group still count as lower slots in the port
-  binding rank of that group.
+  the seeds `random ivy` and `random_heavy gneiss` of the t1b4 build. No wrong
+  value or hang has been seen with it.
+- Select in the flush cycle still leaves out the entries that flush removes,
+  while the `pyr_sched` unit testbench expects it to take the oldest ready
+  micro-op of each port among all waiting entries, removed ones included. The
+  random tests of that testbench fail on it.
+- The port binding rank of a dispatch group leaves out the slots of the
+  flushed thread that the flush keeps, so a later slot of the group can be
+  bound to a port other than the one with the fewest queued micro-ops. The
+  `pyr_sched` unit tests `random amber` and `random_heavy basalt` (default)
+  and `random_heavy dune` and `random ivy` (t1b4) fail on it.
