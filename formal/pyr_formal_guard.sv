@@ -47,15 +47,15 @@ module pyr_formal_guard #(
   localparam SPAN = ((DRAIN > 2) ? DRAIN : 2) + 3 + TB;
   localparam SPAN_BITS = $clog2(SPAN + 1) + 1;
 
-`define PYR_FORMAL_FACT(label, expr) \
+  `define PYR_FORMAL_FACT(label, expr) \
   if (ASSUMED) begin : label``_assumed \
     label: assume property (@(posedge clk) rst || (expr)); \
   end else begin : label``_asserted \
     label: assert property (@(posedge clk) rst || (expr)); \
   end
 
-  // Active cycles of the current guard before this one
-  reg [SPAN_BITS-1:0] active_reg;
+  // Count the active cycles of the current guard before this one
+  reg [ SPAN_BITS-1:0] active_reg;
   reg [IQ_ENTRIES-1:0] killed_reg;
   reg [IQ_ENTRIES-1:0] oldest_reg;
   reg [IQ_ENTRIES-1:0] leave_reg;
@@ -77,7 +77,7 @@ module pyr_formal_guard #(
     end
   end
 
-  // A guard is active for at most SPAN cycles
+  // Check that a guard is active for at most SPAN cycles
   generate
     `PYR_FORMAL_FACT(guard_span_exact, !guard_active || active_reg < SPAN_BITS'(SPAN))
   endgenerate
@@ -88,23 +88,24 @@ module pyr_formal_guard #(
     for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
       wire [THREAD_BITS-1:0] thread = entry_thread[e*THREAD_BITS+:THREAD_BITS];
 
-      // An entry is never killed in two cycles running
+      // Check that an entry is never killed in two cycles running
       `PYR_FORMAL_FACT(guard_kill_apart, !(killed_reg[e] && entry_killed[e]))
 
-      // An oldest entry that leaves is gone from the next cycle
+      // Check that an oldest entry that leaves is gone from the next cycle
       `PYR_FORMAL_FACT(guard_leave_gone, !(oldest_reg[e] && leave_reg[e] && oldest_in_thread[e]))
 
-      // Each thread has at most one oldest entry
+      // Check that each thread has at most one oldest entry
       `PYR_FORMAL_FACT(guard_oldest_thread, !oldest_in_thread[e] || int'(thread) < THREADS)
 
       for (f = e + 1; f < IQ_ENTRIES; f = f + 1) begin : g_pair
-        `PYR_FORMAL_FACT(guard_oldest_once, !(oldest_in_thread[e] && oldest_in_thread[f])
+        `PYR_FORMAL_FACT(guard_oldest_once,
+                         !(oldest_in_thread[e] && oldest_in_thread[f])
             || thread != entry_thread[f*THREAD_BITS+:THREAD_BITS])
       end
     end
 
   endgenerate
 
-`undef PYR_FORMAL_FACT
+  `undef PYR_FORMAL_FACT
 
 endmodule

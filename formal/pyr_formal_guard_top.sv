@@ -41,7 +41,7 @@ module pyr_formal_guard_top #(
   env_reset_first :
   assume property (@(posedge clk) rst == !started_reg);
 
-  // Guard under test
+  // Instantiate the guard
   wire guard_hold;
   wire guard_serve;
   wire [ENTRY_BITS-1:0] guard_entry;
@@ -88,7 +88,7 @@ module pyr_formal_guard_top #(
       .perf_guard(perf_guard)
   );
 
-  // Facts the full block gives the guard, proven there and assumed here
+  // Assume the facts the guard task proves on the whole block
   pyr_formal_guard #(
       .THREADS(THREADS),
       .PREGS(PREGS),
@@ -120,7 +120,7 @@ module pyr_formal_guard_top #(
       .guard_active(guard_active)
   );
 
-  // Progress bound
+  // Check the progress bound
   pyr_formal_progress #(
       .THREADS(THREADS),
       .PREGS(PREGS),

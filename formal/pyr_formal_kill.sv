@@ -81,7 +81,7 @@ module pyr_formal_kill #(
     return a[ROB_BITS-2:0] < b[ROB_BITS-2:0];
   endfunction
 
-  // Micro-ops that left their read stage, by port and by cycles since
+  // Follow the micro-ops that left their read stage, by port and cycles since
   //
   // Age a holds the micro-op that passed a cycles ago. Its direct write is
   // due at age L + 1 and its held write at age L + 2. A flush or a load miss
@@ -108,7 +108,7 @@ module pyr_formal_kill #(
 
       always_comb begin
         direct_owed = 1'b0;
-        held_owed = 1'b0;
+        held_owed   = 1'b0;
         for (int a = 0; a < AGES; a++) begin
           removed[a] = s_flush_valid && s_flush_thread == thread_reg[a*THREAD_BITS+:THREAD_BITS]
               && younger(rob_reg[a*ROB_BITS+:ROB_BITS], s_flush_rob);

@@ -41,15 +41,14 @@ module pyr_formal_lemmas #(
     input wire [THREADS*(1<<ROB_BITS)-1:0] dest_valid_reg,
     input wire [THREADS*(1<<ROB_BITS)*$clog2(PREGS)-1:0] dest_tag_reg,
 
-    // Harness execution stages, index i holding the micro-op issued i+1
-    // cycles ago on its port
+    // Harness execution stages, stage i holding the micro-op issued i+1 cycles ago
     input wire [ISSUE_WIDTH*STAGES-1:0] exec_valid,
     input wire [ISSUE_WIDTH*STAGES-1:0] exec_alive,
     input wire [ISSUE_WIDTH*STAGES*2-1:0] exec_class,
     input wire [ISSUE_WIDTH*STAGES*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] exec_thread,
     input wire [ISSUE_WIDTH*STAGES*ROB_BITS-1:0] exec_rob,
 
-    // Queue entries
+    // Check the queue entries
     input wire [IQ_ENTRIES-1:0] entry_valid,
     input wire [IQ_ENTRIES-1:0] entry_waiting,
     input wire [IQ_ENTRIES*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] entry_thread,
@@ -99,7 +98,7 @@ module pyr_formal_lemmas #(
     input wire [ISSUE_WIDTH-1:0] rd_two_beat,
     input wire [ISSUE_WIDTH*SPEC_BITS-1:0] rd_spec_self,
 
-    // Fills held in the buffer and the delay line, and the fill completion
+    // Check the fill holders
     input wire [FILL_ENTRIES-1:0] buffer_valid,
     input wire [FILL_ENTRIES*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] buffer_thread,
     input wire [FILL_ENTRIES*ROB_BITS-1:0] buffer_rob,
@@ -110,8 +109,7 @@ module pyr_formal_lemmas #(
     input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_cmpl_thread,
     input wire [ROB_BITS-1:0] fill_cmpl_rob,
 
-    // Micro-ops past the read stage: issue registers, flight slots, hold
-    // registers and completion registers of every port
+    // Issue, flight, hold and completion registers of each port
     input wire [THREADS*(1<<ROB_BITS)-1:0] issuing,
     input wire [ISSUE_WIDTH-1:0] issue_valid,
     input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] issue_thread,
@@ -123,7 +121,7 @@ module pyr_formal_lemmas #(
     input wire [ISSUE_WIDTH*(FLIGHT_HOLDERS-4)-1:0] flight_spec_any,
     input wire [ISSUE_WIDTH*(FLIGHT_HOLDERS-4)*SPEC_BITS-1:0] flight_spec,
 
-    // Load resolution pipeline of each load port, and the harness misses
+    // Load resolution
     input wire [ISSUE_WIDTH*(LAT_LOAD-1)-1:0] load_valid,
     input wire [ISSUE_WIDTH*(LAT_LOAD-1)*4-1:0] load_slot,
     input wire [ISSUE_WIDTH*(LAT_LOAD-1)*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] load_thread,
@@ -135,12 +133,12 @@ module pyr_formal_lemmas #(
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] resolve_rob,
     input wire [ISSUE_WIDTH*STAGES-1:0] exec_miss,
 
-    // Select limits: result cycles taken and second read beats, per port
+    // Select limits
     input wire [ISSUE_WIDTH*(STAGES+1)-1:0] busy,
     input wire [ISSUE_WIDTH-1:0] second_beat,
     input wire [ISSUE_WIDTH-1:0] rd_last,
 
-    // Progress guard, its active cycles so far, and what its drain empties
+    // Progress guard and the state its drain empties
     input wire guard_active,
     input wire guard_draining,
     input wire [2:0] guard_drain,
@@ -153,7 +151,7 @@ module pyr_formal_lemmas #(
     input wire [BANKS*WRITE_COLUMNS*((WRITE_PORTS > 1) ? 2 : 1)-1:0] write_table,
     input wire [BANKS-1:0] bank_busy,
 
-    // Harness wait counts and classes of issued micro-ops
+    // Harness wait counts
     input wire [THREADS*(1<<ROB_BITS)*WAIT_BITS-1:0] wait_count,
     input wire [THREADS*(1<<ROB_BITS)*2-1:0] op_class
 );
@@ -204,7 +202,7 @@ module pyr_formal_lemmas #(
   genvar j;
 
 `ifdef PYR_FORMAL_LEMMA_AGE
-  // Age matrix pairs agree with the entries they compare
+  // Check the age matrix
   generate
     for (i = 0; i < IQ_ENTRIES; i = i + 1) begin : g_age
       for (j = i + 1; j < IQ_ENTRIES; j = j + 1) begin : g_pair
@@ -232,7 +230,7 @@ module pyr_formal_lemmas #(
 `endif
 
 `ifdef PYR_FORMAL_LEMMA_QUEUE
-  // Queue entries are live micro-ops of the harness table, each held once
+  // Queue entries
   generate
     for (i = 0; i < IQ_ENTRIES; i = i + 1) begin : g_entry
       wire [THREAD_BITS-1:0] thread = entry_thread[i*THREAD_BITS+:THREAD_BITS];
@@ -262,21 +260,25 @@ module pyr_formal_lemmas #(
           || (class_code <= 2'd2 && int'(port) < ISSUE_WIDTH
               && PORT_CLASSES[3*int'(port)+int'(class_code)]));
       lemma_entry_two_beat :
-      assert property (@(posedge clk) rst || !entry_valid[i]
-          || entry_two_beat[i] == two_beat_of(entry_src0_valid[i], entry_src0_tag[i*TAG_BITS+:TAG_BITS],
-                                              entry_src1_valid[i], entry_src1_tag[i*TAG_BITS+:TAG_BITS]));
+      assert property (@(posedge clk) rst || !entry_valid[i] || entry_two_beat[i] == two_beat_of(
+          entry_src0_valid[i],
+          entry_src0_tag[i*TAG_BITS+:TAG_BITS],
+          entry_src1_valid[i],
+          entry_src1_tag[i*TAG_BITS+:TAG_BITS]
+      ));
       lemma_entry_selected :
       assert property (@(posedge clk) rst || !entry_valid[i] || entry_waiting[i] || in_group);
 
       for (j = i + 1; j < IQ_ENTRIES; j = j + 1) begin : g_pair
         lemma_entry_distinct :
-        assert property (@(posedge clk) rst || !(entry_valid[i] && entry_valid[j])
-            || id != id_of(entry_thread[j*THREAD_BITS+:THREAD_BITS], entry_rob[j*ROB_BITS+:ROB_BITS]));
+        assert property (@(posedge clk) rst || !(entry_valid[i] && entry_valid[j]) || id != id_of(
+            entry_thread[j*THREAD_BITS+:THREAD_BITS], entry_rob[j*ROB_BITS+:ROB_BITS]
+        ));
       end
     end
   endgenerate
 
-  // Issue group and read stage micro-ops are their queue entries
+  // Check the issue group and read stage
   generate
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_stage
       wire [ENTRY_BITS-1:0] ar_at = ar_entry[i*ENTRY_BITS+:ENTRY_BITS];
@@ -322,8 +324,7 @@ module pyr_formal_lemmas #(
           || (rd_class[i*2+:2] == 2'd2 ? (rd_self != '0 && (rd_self & (rd_self - 1'b1)) == '0)
                                        : rd_self == '0));
       lemma_group_not_read :
-      assert property (@(posedge clk) rst || !ar_valid[i]
-          || !(rd_valid[i] && rd_at == ar_at));
+      assert property (@(posedge clk) rst || !ar_valid[i] || !(rd_valid[i] && rd_at == ar_at));
 
       for (j = 0; j < ISSUE_WIDTH; j = j + 1) begin : g_other
         if (j != i) begin : g_pair
@@ -340,7 +341,7 @@ module pyr_formal_lemmas #(
 `endif
 
 `ifdef PYR_FORMAL_LEMMA_TABLE
-  // Harness table states nest
+  // Check that the harness table states nest
   generate
     for (i = 0; i < MICRO_OPS; i = i + 1) begin : g_table
       lemma_waiting_live :
@@ -356,15 +357,16 @@ module pyr_formal_lemmas #(
 `endif
 
 `ifdef PYR_FORMAL_LEMMA_TABLE
-  // A micro-op in an execution stage is waiting until its result, or a load
-  // until its resolution marks a miss
+  // Check the execution stages before the result
   generate
     for (i = 0; i < ISSUE_WIDTH * STAGES; i = i + 1) begin : g_exec
       wire [1:0] class_code = exec_class[i*2+:2];
-      wire [ID_BITS-1:0] id = id_of(exec_thread[i*THREAD_BITS+:THREAD_BITS],
-                                    exec_rob[i*ROB_BITS+:ROB_BITS]);
-      wire before_result = (i % STAGES) < latency(class_code)
-          && !(class_code == 2'd2 && (i % STAGES) > LAT_LOAD - 2);
+      wire [ID_BITS-1:0] id = id_of(
+          exec_thread[i*THREAD_BITS+:THREAD_BITS], exec_rob[i*ROB_BITS+:ROB_BITS]
+      );
+      wire before_result = (i % STAGES) < latency(
+          class_code
+      ) && !(class_code == 2'd2 && (i % STAGES) > LAT_LOAD - 2);
 
       lemma_stage_class :
       assert property (@(posedge clk) rst || !exec_alive[i]
@@ -378,8 +380,7 @@ module pyr_formal_lemmas #(
 `endif
 
 `ifdef PYR_FORMAL_LEMMA_TIME
-  // A waiting micro-op is in the execution stage of its wait count until
-  // its result, then in a hold or completion register
+  // Check the wait counts
   localparam HOLD = FLIGHT_HOLDERS - 2;
   localparam DIRECT_CMPL = FLIGHT_HOLDERS - 3;
   localparam HELD_CMPL = FLIGHT_HOLDERS - 4;
@@ -400,15 +401,18 @@ module pyr_formal_lemmas #(
           for (int a = 0; a < STAGES; a++) begin
             if (int'(waited) == a + 1 && exec_alive[p*STAGES+a]
                 && exec_class[(p*STAGES+a)*2+:2] == class_code
-                && id_of(exec_thread[(p*STAGES+a)*THREAD_BITS+:THREAD_BITS],
-                         exec_rob[(p*STAGES+a)*ROB_BITS+:ROB_BITS]) == ID_BITS'(i)) begin
+                && id_of(
+                    exec_thread[(p*STAGES+a)*THREAD_BITS+:THREAD_BITS],
+                    exec_rob[(p*STAGES+a)*ROB_BITS+:ROB_BITS]
+                ) == ID_BITS'(i)) begin
               staged = 1'b1;
             end
           end
           for (int h = 0; h < FLIGHT_HOLDERS; h++) begin
-            if (flight_valid[p*FLIGHT_HOLDERS+h]
-                && id_of(flight_thread[(p*FLIGHT_HOLDERS+h)*THREAD_BITS+:THREAD_BITS],
-                         flight_rob[(p*FLIGHT_HOLDERS+h)*ROB_BITS+:ROB_BITS]) == ID_BITS'(i)) begin
+            if (flight_valid[p*FLIGHT_HOLDERS+h] && id_of(
+                    flight_thread[(p*FLIGHT_HOLDERS+h)*THREAD_BITS+:THREAD_BITS],
+                    flight_rob[(p*FLIGHT_HOLDERS+h)*ROB_BITS+:ROB_BITS]
+                ) == ID_BITS'(i)) begin
               if (h == HOLD || h == DIRECT_CMPL) held = 1'b1;
               if (h == HELD_CMPL) reported = 1'b1;
             end
@@ -417,18 +421,19 @@ module pyr_formal_lemmas #(
       end
 
       lemma_wait_stage :
-      assert property (@(posedge clk) rst || !waiting_reg[i]
-          || (int'(waited) <= latency(class_code) ? staged
-              : int'(waited) == latency(class_code) + 1 ? held
-              : (int'(waited) == latency(class_code) + 2 && reported)));
+      assert property (@(posedge clk) rst || !waiting_reg[i] || (int'(waited) <= latency(
+          class_code
+      ) ? staged : int'(waited) == latency(
+          class_code
+      ) + 1 ? held : (int'(waited) == latency(
+          class_code
+      ) + 2 && reported)));
     end
   endgenerate
 `endif
 
 `ifdef PYR_FORMAL_LEMMA_GUARD
-  // The guarded micro-op stays settled, the drain counts down with the
-  // active cycles, and once it ends the pipeline holds the guarded micro-op
-  // alone, with no port, result cycle or write slot left taken
+  // Check the guarded micro-op and the drain
   localparam COUNT_BITS = (WRITE_PORTS > 1) ? 2 : 1;
   wire [ENTRY_BITS-1:0] e = guard_entry;
   wire guard_settled = source_ready[2*e] && source_ready[2*e+1]
@@ -463,10 +468,14 @@ module pyr_formal_lemmas #(
   lemma_guard_serve_start :
   assert property (@(posedge clk) rst || !(serving && int'(guard_cycles) == DRAIN_CYCLES)
       || (ar_valid == '0 && rd_valid == '0 && busy == '0 && second_beat == '0
-          && bank_busy == '0 && columns_free(1, WRITE_COLUMNS - 1)));
+          && bank_busy == '0 && columns_free(
+      1, WRITE_COLUMNS - 1
+  )));
   lemma_guard_serve_group :
   assert property (@(posedge clk) rst || !(serving && int'(guard_cycles) == DRAIN_CYCLES + 1)
-      || (rd_valid == '0 && bank_busy == '0 && columns_free(0, WRITE_COLUMNS - 2)));
+      || (rd_valid == '0 && bank_busy == '0 && columns_free(
+      0, WRITE_COLUMNS - 2
+  )));
 
   generate
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_guard_port
@@ -483,18 +492,20 @@ module pyr_formal_lemmas #(
 `endif
 
 `ifdef PYR_FORMAL_LEMMA_FILL
-  // Fills held in the block belong to distinct pending loads
+  // Fill holders
   wire [FILL_HOLDERS-1:0] holder_valid = {fill_cmpl_valid, stage_valid, buffer_valid};
   wire [FILL_HOLDERS*ID_BITS-1:0] holder_id;
 
   generate
     for (i = 0; i < FILL_ENTRIES; i = i + 1) begin : g_buffer
-      assign holder_id[i*ID_BITS+:ID_BITS] =
-          id_of(buffer_thread[i*THREAD_BITS+:THREAD_BITS], buffer_rob[i*ROB_BITS+:ROB_BITS]);
+      assign holder_id[i*ID_BITS+:ID_BITS] = id_of(
+          buffer_thread[i*THREAD_BITS+:THREAD_BITS], buffer_rob[i*ROB_BITS+:ROB_BITS]
+      );
     end
     for (i = 0; i < FILL_STAGES; i = i + 1) begin : g_delay
-      assign holder_id[(FILL_ENTRIES+i)*ID_BITS+:ID_BITS] =
-          id_of(stage_thread[i*THREAD_BITS+:THREAD_BITS], stage_rob[i*ROB_BITS+:ROB_BITS]);
+      assign holder_id[(FILL_ENTRIES+i)*ID_BITS+:ID_BITS] = id_of(
+          stage_thread[i*THREAD_BITS+:THREAD_BITS], stage_rob[i*ROB_BITS+:ROB_BITS]
+      );
     end
     assign holder_id[(FILL_HOLDERS-1)*ID_BITS+:ID_BITS] = id_of(fill_cmpl_thread, fill_cmpl_rob);
 
@@ -515,11 +526,12 @@ module pyr_formal_lemmas #(
 `endif
 
 `ifdef PYR_FORMAL_LEMMA_FLIGHT
-  // Micro-ops past the read stage are live and issued
+  // Check the flight holders
   generate
     for (i = 0; i < ISSUE_WIDTH * FLIGHT_HOLDERS; i = i + 1) begin : g_flight
-      wire [ID_BITS-1:0] id = id_of(flight_thread[i*THREAD_BITS+:THREAD_BITS],
-                                    flight_rob[i*ROB_BITS+:ROB_BITS]);
+      wire [ID_BITS-1:0] id = id_of(
+          flight_thread[i*THREAD_BITS+:THREAD_BITS], flight_rob[i*ROB_BITS+:ROB_BITS]
+      );
 
       lemma_flight_issued :
       assert property (@(posedge clk) rst || !flight_valid[i]
@@ -533,8 +545,9 @@ module pyr_formal_lemmas #(
           if (j % FLIGHT_HOLDERS != FLIGHT_HOLDERS - 1) begin : g_other
             lemma_flight_distinct :
             assert property (@(posedge clk) rst || !(flight_valid[i] && flight_valid[j])
-                || id != id_of(flight_thread[j*THREAD_BITS+:THREAD_BITS],
-                               flight_rob[j*ROB_BITS+:ROB_BITS]));
+                || id != id_of(
+                flight_thread[j*THREAD_BITS+:THREAD_BITS], flight_rob[j*ROB_BITS+:ROB_BITS]
+            ));
           end
         end
       end
@@ -543,20 +556,23 @@ module pyr_formal_lemmas #(
 `endif
 
 `ifdef PYR_FORMAL_LEMMA_STAGE
-  // Flight slots match the harness execution stages: a micro-op i+1 cycles
-  // past its issue port sits in slot L-1-i until its result, and one on the
-  // issue port in slot L
+  // Match the flight slots with the execution stages
+  //
+  // A micro-op i+1 cycles past its issue port sits in slot L-1-i until its
+  // result, and one on the issue port in slot L.
   localparam SLOTS = FLIGHT_HOLDERS - 4;
 
   generate
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_port
       localparam BASE = i * FLIGHT_HOLDERS;
-      wire [ID_BITS-1:0] issue_id = id_of(issue_thread[i*THREAD_BITS+:THREAD_BITS],
-                                          issue_rob[i*ROB_BITS+:ROB_BITS]);
+      wire [ID_BITS-1:0] issue_id = id_of(
+          issue_thread[i*THREAD_BITS+:THREAD_BITS], issue_rob[i*ROB_BITS+:ROB_BITS]
+      );
 
-      // Results still to come on the port are in distinct cycles, and those
-      // four or more cycles away are marked taken for select on a port with
-      // several classes
+      // Check the pending result cycles
+      //
+      // Select checks only cycles four or more ahead, and only on a port with
+      // several classes, so only those must be marked taken.
       localparam MIXED = (PORT_CLASSES[3*i] + PORT_CLASSES[3*i+1] + PORT_CLASSES[3*i+2]) > 1;
       wire [31:0] ar_due = latency(ar_class[i*2+:2]) + (ar_two_beat[i] ? 1 : 0) + 2;
       wire [31:0] rd_due = latency(rd_class[i*2+:2]) + (rd_last[i] ? 1 : 2);
@@ -587,21 +603,26 @@ module pyr_formal_lemmas #(
       lemma_issue_flight :
       assert property (@(posedge clk) rst || !issue_valid[i]
           || (issue_slot < SLOTS && flight_valid[BASE+issue_slot] && issue_id == id_of(
-              flight_thread[(BASE+issue_slot)*THREAD_BITS+:THREAD_BITS],
-              flight_rob[(BASE+issue_slot)*ROB_BITS+:ROB_BITS])));
+          flight_thread[(BASE+issue_slot)*THREAD_BITS+:THREAD_BITS],
+          flight_rob[(BASE+issue_slot)*ROB_BITS+:ROB_BITS]
+      )));
 
       for (j = 0; j < SLOTS; j = j + 1) begin : g_slot
-        wire [ID_BITS-1:0] slot_id = id_of(flight_thread[(BASE+j)*THREAD_BITS+:THREAD_BITS],
-                                           flight_rob[(BASE+j)*ROB_BITS+:ROB_BITS]);
+        wire [ID_BITS-1:0] slot_id = id_of(
+            flight_thread[(BASE+j)*THREAD_BITS+:THREAD_BITS],
+            flight_rob[(BASE+j)*ROB_BITS+:ROB_BITS]
+        );
         logic staged;
 
         always_comb begin
-          staged = issue_valid[i] && issue_id == slot_id
-              && latency(issue_class[i*2+:2]) == j;
+          staged = issue_valid[i] && issue_id == slot_id && latency(issue_class[i*2+:2]) == j;
           for (int a = 0; a < STAGES; a++) begin
-            if (exec_alive[i*STAGES+a] && latency(exec_class[(i*STAGES+a)*2+:2]) - 1 - a == j
-                && id_of(exec_thread[(i*STAGES+a)*THREAD_BITS+:THREAD_BITS],
-                         exec_rob[(i*STAGES+a)*ROB_BITS+:ROB_BITS]) == slot_id) begin
+            if (exec_alive[i*STAGES+a] && latency(
+                    exec_class[(i*STAGES+a)*2+:2]
+                ) - 1 - a == j && id_of(
+                    exec_thread[(i*STAGES+a)*THREAD_BITS+:THREAD_BITS],
+                    exec_rob[(i*STAGES+a)*ROB_BITS+:ROB_BITS]
+                ) == slot_id) begin
               staged = 1'b1;
             end
           end
@@ -611,53 +632,59 @@ module pyr_formal_lemmas #(
         assert property (@(posedge clk) rst || !flight_valid[BASE+j] || staged);
       end
 
-      // Loads agree with the resolution pipeline: its stage s holds the load
-      // s cycles past its issue port, the resolution register the one the
-      // harness resolved, and both carry the load's own speculation slot
+      // Match loads with the resolution pipeline
       if (PORT_CLASSES[3*i+2]) begin : g_load
         localparam LOAD_STAGES = LAT_LOAD - 1;
         localparam LOAD_INDEX = load_index(i);
 
         for (j = 0; j < LOAD_STAGES; j = j + 1) begin : g_stage
           localparam S = i * LOAD_STAGES + j;
-          wire [ID_BITS-1:0] id = id_of(load_thread[S*THREAD_BITS+:THREAD_BITS],
-                                        load_rob[S*ROB_BITS+:ROB_BITS]);
+          wire [ID_BITS-1:0] id = id_of(
+              load_thread[S*THREAD_BITS+:THREAD_BITS], load_rob[S*ROB_BITS+:ROB_BITS]
+          );
           wire [3:0] slot = load_slot[S*4+:4];
           wire [3:0] spec = flight_spec[((i*SLOTS)+LAT_LOAD-j)*SPEC_BITS+LOAD_INDEX*4+:4];
           wire staged = (j == 0)
               ? (issue_valid[i] && issue_class[i*2+:2] == 2'd2 && issue_id == id)
               : (exec_alive[i*STAGES+j-1] && exec_class[(i*STAGES+j-1)*2+:2] == 2'd2
-                 && id == id_of(exec_thread[(i*STAGES+j-1)*THREAD_BITS+:THREAD_BITS],
-                                exec_rob[(i*STAGES+j-1)*ROB_BITS+:ROB_BITS]));
+                 && id == id_of(
+              exec_thread[(i*STAGES+j-1)*THREAD_BITS+:THREAD_BITS],
+              exec_rob[(i*STAGES+j-1)*ROB_BITS+:ROB_BITS]
+          ));
 
           lemma_load_staged :
           assert property (@(posedge clk) rst || !load_valid[S]
               || (staged && (slot != 4'd0 && (slot & (slot - 4'd1)) == 4'd0) && spec == slot));
         end
 
-        wire [ID_BITS-1:0] resolve_id = id_of(resolve_thread[i*THREAD_BITS+:THREAD_BITS],
-                                              resolve_rob[i*ROB_BITS+:ROB_BITS]);
+        wire [ID_BITS-1:0] resolve_id = id_of(
+            resolve_thread[i*THREAD_BITS+:THREAD_BITS], resolve_rob[i*ROB_BITS+:ROB_BITS]
+        );
         localparam R = i * STAGES + LAT_LOAD - 2;
 
         lemma_load_resolved :
         assert property (@(posedge clk) rst || !resolve_valid[i]
             || (exec_alive[R] && exec_class[R*2+:2] == 2'd2
-                && resolve_id == id_of(exec_thread[R*THREAD_BITS+:THREAD_BITS],
-                                       exec_rob[R*ROB_BITS+:ROB_BITS])
-                && resolve_hit[i] == !exec_miss[R] && (resolve_slot[i*4+:4] != 4'd0 && (resolve_slot[i*4+:4] & (resolve_slot[i*4+:4] - 4'd1)) == 4'd0)
-                && flight_spec[(i*SLOTS+1)*SPEC_BITS+LOAD_INDEX*4+:4] == resolve_slot[i*4+:4]));
+                && resolve_id == id_of(
+            exec_thread[R*THREAD_BITS+:THREAD_BITS], exec_rob[R*ROB_BITS+:ROB_BITS]
+        ) && resolve_hit[i] == !exec_miss[R] &&
+            (resolve_slot[i*4+:4] != 4'd0 &&
+             (resolve_slot[i*4+:4] & (resolve_slot[i*4+:4] - 4'd1)) == 4'd0) &&
+            flight_spec[(i*SLOTS+1)*SPEC_BITS+LOAD_INDEX*4+:4] == resolve_slot[i*4+:4]));
         lemma_load_resolving :
         assert property (@(posedge clk) rst
             || !(exec_alive[R] && exec_class[R*2+:2] == 2'd2) || (resolve_valid[i]
-                && resolve_id == id_of(exec_thread[R*THREAD_BITS+:THREAD_BITS],
-                                       exec_rob[R*ROB_BITS+:ROB_BITS])));
+                && resolve_id == id_of(
+            exec_thread[R*THREAD_BITS+:THREAD_BITS], exec_rob[R*ROB_BITS+:ROB_BITS]
+        )));
 
         lemma_load_issued :
         assert property (@(posedge clk) rst
             || !(issue_valid[i] && issue_class[i*2+:2] == 2'd2)
             || (load_valid[i*LOAD_STAGES] && issue_id == id_of(
-                load_thread[i*LOAD_STAGES*THREAD_BITS+:THREAD_BITS],
-                load_rob[i*LOAD_STAGES*ROB_BITS+:ROB_BITS])));
+            load_thread[i*LOAD_STAGES*THREAD_BITS+:THREAD_BITS],
+            load_rob[i*LOAD_STAGES*ROB_BITS+:ROB_BITS]
+        )));
 
         for (j = 0; j + 1 < LOAD_STAGES; j = j + 1) begin : g_exec_load
           localparam E = i * STAGES + j;
@@ -666,15 +693,18 @@ module pyr_formal_lemmas #(
           lemma_load_tracked :
           assert property (@(posedge clk) rst
               || !(exec_alive[E] && exec_class[E*2+:2] == 2'd2)
-              || (load_valid[S] && id_of(load_thread[S*THREAD_BITS+:THREAD_BITS],
-                                         load_rob[S*ROB_BITS+:ROB_BITS])
-                  == id_of(exec_thread[E*THREAD_BITS+:THREAD_BITS], exec_rob[E*ROB_BITS+:ROB_BITS])));
+              || (load_valid[S] && id_of(
+              load_thread[S*THREAD_BITS+:THREAD_BITS], load_rob[S*ROB_BITS+:ROB_BITS]
+          ) == id_of(
+              exec_thread[E*THREAD_BITS+:THREAD_BITS], exec_rob[E*ROB_BITS+:ROB_BITS]
+          )));
         end
       end
 
-      // Results the execution unit still owes on the port, for removed
-      // micro-ops too, are in distinct cycles, and a removed one's cycle is
-      // free in the flight slots
+      // Check the results owed by the execution unit
+      //
+      // Removed micro-ops still get their results, so their cycles must stay
+      // free.
       for (j = 0; j < STAGES; j = j + 1) begin : g_due
         localparam E = i * STAGES + j;
         wire [31:0] due = latency(exec_class[E*2+:2]) - 1 - j;
@@ -692,27 +722,29 @@ module pyr_formal_lemmas #(
           localparam F = i * STAGES + k;
 
           lemma_stage_apart :
-          assert property (@(posedge clk) rst
-              || !(owed && exec_valid[F] && latency(exec_class[F*2+:2]) > k)
-              || due != latency(exec_class[F*2+:2]) - 1 - k);
+          assert property (@(posedge clk) rst || !(owed && exec_valid[F] && latency(
+              exec_class[F*2+:2]
+          ) > k) || due != latency(
+              exec_class[F*2+:2]
+          ) - 1 - k);
         end
       end
 
       for (j = 0; j < STAGES; j = j + 1) begin : g_exec
         localparam E = i * STAGES + j;
         wire [1:0] class_code = exec_class[E*2+:2];
-        wire before_result = j < latency(class_code)
-            && !(class_code == 2'd2 && j > LAT_LOAD - 2);
-        wire [ID_BITS-1:0] id = id_of(exec_thread[E*THREAD_BITS+:THREAD_BITS],
-                                      exec_rob[E*ROB_BITS+:ROB_BITS]);
+        wire before_result = j < latency(class_code) && !(class_code == 2'd2 && j > LAT_LOAD - 2);
+        wire [ID_BITS-1:0] id = id_of(
+            exec_thread[E*THREAD_BITS+:THREAD_BITS], exec_rob[E*ROB_BITS+:ROB_BITS]
+        );
         wire [31:0] slot = latency(class_code) - 1 - j;
 
         lemma_stage_flight :
         assert property (@(posedge clk) rst || !(exec_alive[E] && before_result)
             || (flight_valid[BASE+slot] && id == id_of(
-                flight_thread[(BASE+slot)*THREAD_BITS+:THREAD_BITS],
-                flight_rob[(BASE+slot)*ROB_BITS+:ROB_BITS])
-                && (class_code == 2'd2 || !flight_spec_any[i*SLOTS+slot])));
+            flight_thread[(BASE+slot)*THREAD_BITS+:THREAD_BITS],
+            flight_rob[(BASE+slot)*ROB_BITS+:ROB_BITS]
+        ) && (class_code == 2'd2 || !flight_spec_any[i*SLOTS+slot])));
       end
     end
   endgenerate

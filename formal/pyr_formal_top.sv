@@ -467,7 +467,9 @@ module pyr_formal_top #(
 
       // Flushes that remove the micro-op on the port and in each stage
       wire issue_removed = flush_known && s_flush_thread == m_issue_thread[p*THREAD_BITS+:THREAD_BITS]
-          && younger(m_issue_rob[p*ROB_BITS+:ROB_BITS], s_flush_rob);
+          && younger(
+          m_issue_rob[p*ROB_BITS+:ROB_BITS], s_flush_rob
+      );
       logic [LAT_MAX-1:0] stage_removed;
 
       always_comb begin
@@ -480,7 +482,7 @@ module pyr_formal_top #(
 
       assign stage_live[BASE+:LAT_MAX] = stage_alive_reg[BASE+:LAT_MAX] & ~stage_removed;
 
-      assign result_due[p]   = due_count != '0;
+      assign result_due[p] = due_count != '0;
       assign result_clash[p] = due_count > 1;
 
       if (LOAD_PORT) begin : g_load

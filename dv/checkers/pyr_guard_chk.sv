@@ -50,7 +50,7 @@ module pyr_guard_chk #(
   localparam WAIT_BITS = $clog2(PROGRESS_BOUND + 1) + 1;
   localparam SPAN_BITS = $clog2(SPAN + 1) + 1;
 
-  // Previous cycle of the guard inputs
+  // Keep the previous cycle of the guard inputs
   logic [SPAN_BITS-1:0] active_q;
   logic [IQ_ENTRIES-1:0] killed_q;
   logic [IQ_ENTRIES-1:0] oldest_q;

@@ -344,14 +344,14 @@ module pyr_top_chk #(
   // excuses the micro-op, and a load that missed leaves for the fill path.
   localparam WAIT_BITS = $clog2(LAT_MAX + 3);
 
-  logic [MICRO_OPS-1:0] waiting_reg;
-  logic [WAIT_BITS-1:0] waited_reg[MICRO_OPS];
-  logic [CLASS_BITS-1:0] wait_class[MICRO_OPS];
-  logic [MICRO_OPS-1:0] missed_reg;
-  logic [MICRO_OPS-1:0] missed;
-  logic [MICRO_OPS-1:0] completing;
-  logic [MICRO_OPS-1:0] issuing;
-  logic [MICRO_OPS-1:0] flushed;
+  logic [ MICRO_OPS-1:0] waiting_reg;
+  logic [ WAIT_BITS-1:0] waited_reg  [MICRO_OPS];
+  logic [CLASS_BITS-1:0] wait_class  [MICRO_OPS];
+  logic [ MICRO_OPS-1:0] missed_reg;
+  logic [ MICRO_OPS-1:0] missed;
+  logic [ MICRO_OPS-1:0] completing;
+  logic [ MICRO_OPS-1:0] issuing;
+  logic [ MICRO_OPS-1:0] flushed;
 
   // Issue port of each load port
   function automatic int load_port_issue(input int index);
@@ -377,8 +377,7 @@ module pyr_top_chk #(
       if (rst) begin
         load_valid[n] <= '0;
       end else begin
-        load_valid[n][0] <= m_issue_valid[ISSUE_PORT]
-            && issue_class[ISSUE_PORT] == CLASS_LOAD;
+        load_valid[n][0] <= m_issue_valid[ISSUE_PORT] && issue_class[ISSUE_PORT] == CLASS_LOAD;
         for (int i = 1; i < LDRES_DELAY; i++) load_valid[n][i] <= load_valid[n][i-1];
       end
       load_thread[n][0] <= issue_thread[ISSUE_PORT];
@@ -438,8 +437,8 @@ module pyr_top_chk #(
   // A load the test leaves unresolved on purpose has no deadline
   always_comb begin
     for (int m = 0; m < MICRO_OPS; m++) begin
-      late[m] = waiting_reg[m] && waited_reg[m] >= WAIT_BITS'(pyr_latency(wait_class[m]) + 2)
-          && !completing[m] && (ldres_required || wait_class[m] != CLASS_LOAD);
+      late[m] = waiting_reg[m] && waited_reg[m] >= WAIT_BITS'(pyr_latency(wait_class[m]) + 2) &&
+          !completing[m] && (ldres_required || wait_class[m] != CLASS_LOAD);
     end
   end
 

@@ -241,21 +241,25 @@ module pyr_write_chk #(
 
     always_comb begin
       direct_owed = 1'b0;
-      held_owed = 1'b0;
+      held_owed   = 1'b0;
       for (int a = 0; a < AGES; a++) begin
         gone[a] = removed(passed_reg[a].thread, passed_reg[a].rob);
         if (LOAD_PORT && a + 1 == LDRES_DELAY + 1 && passed_reg[a].op_class == CLASS_LOAD
             && s_ldres_valid[LOAD_INDEX] && !s_ldres_hit[LOAD_INDEX]) begin
           gone[a] = 1'b1;
         end
-        if (passed_reg[a].owed && !removed(passed_reg[a].thread, passed_reg[a].rob)
-            && passed_reg[a].dest_valid) begin
-          if (!passed_reg[a].hold && pyr_latency(passed_reg[a].op_class) + 1 == a + 1
-              && passed_reg[a].tag == wr_tag[p*TAG_BITS+:TAG_BITS]) begin
+        if (passed_reg[a].owed && !removed(
+                passed_reg[a].thread, passed_reg[a].rob
+            ) && passed_reg[a].dest_valid) begin
+          if (!passed_reg[a].hold && pyr_latency(
+                  passed_reg[a].op_class
+              ) + 1 == a + 1 && passed_reg[a].tag == wr_tag[p*TAG_BITS+:TAG_BITS]) begin
             direct_owed = 1'b1;
           end
-          if (passed_reg[a].hold && pyr_latency(passed_reg[a].op_class) + 2 == a + 1
-              && passed_reg[a].tag == wr_tag[(ISSUE_WIDTH+p)*TAG_BITS+:TAG_BITS]) begin
+          if (passed_reg[a].hold && pyr_latency(
+                  passed_reg[a].op_class
+              ) + 2 == a + 1 &&
+                  passed_reg[a].tag == wr_tag[(ISSUE_WIDTH+p)*TAG_BITS+:TAG_BITS]) begin
             held_owed = 1'b1;
           end
         end
