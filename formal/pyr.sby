@@ -8,6 +8,7 @@ progress
 reach
 
 [options]
+vcd_sim on
 read: mode prove
 read: depth 10
 write: mode prove
@@ -39,7 +40,7 @@ cmpl: read_slang --unroll-limit=100000 -f files.f --top pyr_formal_top -DPYR_FOR
 kill: read_slang --unroll-limit=100000 -f files.f --top pyr_formal_top -DPYR_FORMAL_KILL -GROB_BITS=3
 guard: read_slang --unroll-limit=100000 -f files.f --top pyr_formal_top -DPYR_FORMAL_GUARD -DPYR_FORMAL_LEMMAS -DPYR_FORMAL_LEMMA_AGE -DPYR_FORMAL_LEMMA_QUEUE -DPYR_FORMAL_LEMMA_TABLE -DPYR_FORMAL_LEMMA_FILL -DPYR_FORMAL_LEMMA_FLIGHT -DPYR_FORMAL_LEMMA_STAGE -DPYR_FORMAL_LEMMA_GUARD -GROB_BITS=3 --blackboxed-module pyr_sched_bcast
 progress: read_slang --unroll-limit=100000 -f guard.f --top pyr_formal_guard_top
-reach: read_slang --unroll-limit=100000 -f files.f --top pyr_formal_top -DPYR_FORMAL_REACH -GROB_BITS=3
+reach: read_slang --unroll-limit=100000 -GGUARD_KILLS=1 -f files.f --top pyr_formal_top -DPYR_FORMAL_REACH -GROB_BITS=3
 cmpl: cutpoint -blackbox
 guard: cutpoint -blackbox
 progress: prep -top pyr_formal_guard_top

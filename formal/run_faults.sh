@@ -18,12 +18,14 @@ faults=(
   "flush_lost wrap pyr_byp cmpl 12 cmpl_live .s_flush_valid(1'b0)"
   "result_lost wrap pyr_byp cmpl 12 cmpl_in_time .s_result_valid(s_result_valid&~ISSUE_WIDTH'(1))"
   "kill_lost wrap pyr_byp kill 12 kill_write_direct .rd_pass(rd_valid&rd_last&~rd_flush)"
+  "hold_forced wrap pyr_byp kill 12 kill_write_held .rd_hold(rd_valid)"
+  "thread_lost wrap pyr_sched_age guard 12 guard_oldest_once .disp_thread('0)"
   "pass_kept wrap pyr_iq guard 12 guard_leave_gone .rd_pass('0)"
-  "read_conflict_stuck wrap pyr_repair guard 30 guard_span_exact .rd_conflict_read(rd_valid)"
-  "turn_kept edit pyr_sched_guard progress 80 progress_bound pointer_reg  <= pointer_next;|pointer_reg  <= pointer_reg;"
+  "read_conflict_stuck wrap pyr_repair guard 24 guard_span_exact .rd_conflict_read(rd_valid)"
+  "wait_stuck edit pyr_sched_guard progress 60 progress_bound wait_reg[t*WAIT_BITS+:WAIT_BITS] + 1'b1;|wait_reg[t*WAIT_BITS+:WAIT_BITS];"
 )
 
-only=${1:-}
+only=" ${*:-} "
 passed=0
 failed=0
 
@@ -71,7 +73,7 @@ edit_unit() {
 
 for fault in "${faults[@]}"; do
   read -r name kind unit task depth property change <<< "$fault"
-  if [ -n "$only" ] && [ "$only" != "$name" ]; then continue; fi
+  if [ "$only" != "  " ] && [[ "$only" != *" $name "* ]]; then continue; fi
   echo "fault $name: $kind $unit ($change), expected to fail $property in task $task"
   dir=$out/$name/rtl
   rm -rf "$dir"

@@ -161,10 +161,13 @@ run_task() {
   cp formal/pyr.sby "$dir/pyr.sby"
 
   # Look for a fault with a bounded run from reset, without the helper
-  # invariants, so that the property itself fails first
+  # invariants, so that the property itself fails first. The guard task runs
+  # with GUARD_KILLS at 1, which its facts do not depend on, so that a guard
+  # starts within a few cycles.
   if [ -n "$fault_depth" ]; then
     sed -i -e "s/^$task: mode prove\$/$task: mode bmc/" -e "s/^$task: depth .*/$task: depth $fault_depth/" \
-      -e "/^$task: read_slang/s/ -DPYR_FORMAL_LEMMAS//" "$dir/pyr.sby"
+      -e "/^$task: read_slang/s/ -DPYR_FORMAL_LEMMAS//" \
+      -e "/^guard: read_slang/s/read_slang /read_slang -GGUARD_KILLS=1 /" "$dir/pyr.sby"
   fi
   cp "$out/files.f" "$out/guard.f" "$dir/"
   echo "start $task"
