@@ -76,6 +76,7 @@ module pyr_formal_lemmas #(
     input wire [ISSUE_WIDTH-1:0] ar_dest_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] ar_dest_tag,
     input wire [ISSUE_WIDTH*ISSUE_WIDTH-1:0] ar_older,
+    input wire [ISSUE_WIDTH-1:0] ar_flush,
     input wire [ISSUE_WIDTH-1:0] ar_src0_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] ar_src0_tag,
     input wire [ISSUE_WIDTH-1:0] ar_src1_valid,
@@ -137,6 +138,7 @@ module pyr_formal_lemmas #(
     input wire [ISSUE_WIDTH*(STAGES+1)-1:0] busy,
     input wire [ISSUE_WIDTH-1:0] second_beat,
     input wire [ISSUE_WIDTH-1:0] rd_last,
+    input wire [ISSUE_WIDTH*3-1:0] ar_due_held,
 
     // Progress guard and the state its drain empties
     input wire guard_active,
@@ -144,9 +146,7 @@ module pyr_formal_lemmas #(
     input wire [2:0] guard_drain,
     input wire [$clog2(IQ_ENTRIES)-1:0] guard_entry,
     input wire [4:0] guard_cycles,
-    input wire [2*IQ_ENTRIES-1:0] source_ready,
-    input wire [2*IQ_ENTRIES*SPEC_BITS-1:0] source_spec,
-    input wire [2*IQ_ENTRIES*2-1:0] source_wake,
+    input wire [2*IQ_ENTRIES-1:0] source_settled,
     input wire [ISSUE_WIDTH*SPEC_BITS-1:0] ar_spec,
     input wire [BANKS*WRITE_COLUMNS*((WRITE_PORTS > 1) ? 2 : 1)-1:0] write_table,
     input wire [BANKS-1:0] bank_busy,
@@ -285,7 +285,7 @@ module pyr_formal_lemmas #(
       wire [ENTRY_BITS-1:0] rd_at = rd_entry[i*ENTRY_BITS+:ENTRY_BITS];
 
       lemma_group_entry :
-      assert property (@(posedge clk) rst || !ar_valid[i]
+      assert property (@(posedge clk) rst || !(ar_valid[i] && !ar_flush[i])
           || (entry_valid[ar_at] && !entry_waiting[ar_at]
               && int'(entry_port[ar_at*PORT_BITS+:PORT_BITS]) == i
               && entry_thread[ar_at*THREAD_BITS+:THREAD_BITS] == ar_thread[i*THREAD_BITS+:THREAD_BITS]
@@ -436,10 +436,7 @@ module pyr_formal_lemmas #(
   // Check the guarded micro-op and the drain
   localparam COUNT_BITS = (WRITE_PORTS > 1) ? 2 : 1;
   wire [ENTRY_BITS-1:0] e = guard_entry;
-  wire guard_settled = source_ready[2*e] && source_ready[2*e+1]
-      && source_spec[2*e*SPEC_BITS+:SPEC_BITS] == '0
-      && source_spec[(2*e+1)*SPEC_BITS+:SPEC_BITS] == '0
-      && source_wake[2*e*2+:2] == '0 && source_wake[(2*e+1)*2+:2] == '0;
+  wire guard_settled = source_settled[2*e] && source_settled[2*e+1];
   wire serving = guard_active && !guard_draining;
   logic [BANKS*WRITE_COLUMNS-1:0] column_used;
 
@@ -583,6 +580,9 @@ module pyr_formal_lemmas #(
               && !(rd_valid[i] && rd_due == ar_due)
               && (!MIXED || ar_due < 4 || busy[i*(STAGES+1)+ar_due-4])
               && (!ar_two_beat[i] || TWO_BEAT == 0 || second_beat[i])));
+      lemma_group_due_held :
+      assert property (@(posedge clk) rst || !ar_valid[i]
+          || int'(ar_due_held[i*3+:3]) == latency(ar_class[i*2+:2]) - 1 + (ar_two_beat[i] ? 1 : 0));
       lemma_read_due :
       assert property (@(posedge clk) rst || !rd_valid[i]
           || ((rd_due > SLOTS - 1 || !flight_valid[BASE+rd_due])

@@ -45,6 +45,7 @@ module pyr_formal_top #(
     input wire s_fill_valid,
     input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_fill_thread,
     input wire [ROB_BITS-1:0] s_fill_rob,
+    input wire s_fill_dest_valid,
     input wire [$clog2(PREGS)-1:0] s_fill_tag,
     input wire [DATA_BITS-1:0] s_fill_data,
 
@@ -175,6 +176,7 @@ module pyr_formal_top #(
       .s_fill_ready(s_fill_ready),
       .s_fill_thread(s_fill_thread),
       .s_fill_rob(s_fill_rob),
+      .s_fill_dest_valid(s_fill_dest_valid),
       .s_fill_tag(s_fill_tag),
       .s_fill_data(s_fill_data),
       .s_flush_valid(s_flush_valid),
@@ -556,8 +558,8 @@ module pyr_formal_top #(
       if (fill_owed_reg[n] && live_reg[n]) begin
         if (fill_offered[n]) fill_named_owed = 1'b1;
       end
-      if (fill_offered[n] && dest_valid_reg[n]
-          && dest_tag_reg[n*TAG_BITS+:TAG_BITS] != s_fill_tag) begin
+      if (fill_offered[n] && (dest_valid_reg[n] != s_fill_dest_valid
+          || (dest_valid_reg[n] && dest_tag_reg[n*TAG_BITS+:TAG_BITS] != s_fill_tag))) begin
         fill_tag_right = 1'b0;
       end
     end
@@ -853,6 +855,7 @@ module pyr_formal_top #(
       .ar_dest_valid(dut.ar_dest_valid),
       .ar_dest_tag(dut.ar_dest_tag),
       .ar_older(dut.ar_older),
+      .ar_flush(dut.ar_flush),
       .ar_src0_valid(dut.ar_src0_valid),
       .ar_src0_tag(dut.ar_src0_tag),
       .ar_src1_valid(dut.ar_src1_valid),
@@ -904,6 +907,7 @@ module pyr_formal_top #(
       .busy(dut.u_sched.busy_reg),
       .second_beat(dut.u_sched.second_beat_reg),
       .rd_last(dut.rd_last),
+      .ar_due_held(dut.u_sched.ar_due_reg),
       .guard_active(dut.u_sched.u_guard.active_reg),
       .guard_draining(dut.u_sched.u_guard.draining_reg),
       .guard_drain(3'(dut.u_sched.u_guard.drain_reg)),
@@ -913,9 +917,7 @@ module pyr_formal_top #(
 `else
       .guard_cycles(5'd0),
 `endif
-      .source_ready(dut.u_sched.ready_reg),
-      .source_spec(dut.u_sched.spec_reg),
-      .source_wake(dut.u_sched.wake_age_reg),
+      .source_settled(dut.u_sched.settled),
       .ar_spec(dut.ar_spec),
       .write_table(dut.u_arb.u_write.table_reg),
       .bank_busy(dut.u_arb.bank_busy_reg),
