@@ -6,12 +6,18 @@ cd "$(dirname "$0")/.."
 
 out=build/formal/twins
 builds="t1b4 t2b8"
+fire=1
+
+# A twin fired on purpose: the fault of run_faults.sh, the twin it must fire
+# and its checker instance, and the test, build, seed and cycles that run it
+fire_fault="hold_forced kill_write_held u_write_chk random t1b4 cedar 4000"
 
 while [ $# -gt 0 ]; do
   case "$1" in
     --out) out=$2; shift 2 ;;
     --builds) builds=$2; shift 2 ;;
-    *) echo "usage: formal/check_twins.sh [--out DIR] [--builds LIST]" >&2; exit 2 ;;
+    --no-fire) fire=0; shift ;;
+    *) echo "usage: formal/check_twins.sh [--out DIR] [--builds LIST] [--no-fire]" >&2; exit 2 ;;
   esac
 done
 
@@ -107,6 +113,46 @@ for build in $builds; do
     fi
   done
 done
+
+# Fire one twin in a top-level test on a copy of the RTL with a planted bug
+if [ $fire -eq 1 ]; then
+  read -r fault label instance test build seed cycles <<< "$fire_fault"
+  dir=$out/fire
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  echo "fire $label: fault $fault, test $test $build $seed"
+  fault_sources=("+incdir+$dir/rtl")
+  while read -r file; do
+    case "$file" in ''|+*) continue ;; esac
+    fault_sources+=("$dir/rtl/$(basename "$file")")
+  done < rtl/pyr.f
+  if ! bash formal/run_faults.sh --copy "$dir/rtl" "$fault" > "$dir/fault.log" 2>&1 ||
+      ! grep -q "^PASS  fault $fault written" "$dir/fault.log"; then
+    record "fire $label" fail "fault $fault not written, see $dir/fault.log"
+  elif ! options=$(build_options "$build"); then
+    record "fire $label" fail "$build not defined in builds.mk"
+  else
+    mapfile -t gopts <<< "$options"
+    [ -n "${gopts[0]:-}" ] || gopts=()
+    if ! verilator --binary --timing --assert -j 2 --timescale 1ns/1ps \
+        -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O1 \
+        --x-initial unique --x-assign unique --top-module pyr_tb_top +1364-2005ext+v \
+        -I"$dir/rtl" -Idv/env -Idv/tests -Idv/checkers "${gopts[@]}" "${fault_sources[@]}" \
+        "${sources[@]:2}" --Mdir "$dir/obj" -o ../Vpyr_tb > "$dir/verilator.log" 2>&1; then
+      record "fire $label" fail "Verilator failed, see $dir/verilator.log"
+    else
+      timeout 600 "$dir/Vpyr_tb" +test="$test" +build="$build" +seed="$seed" +cycles="$cycles" \
+        > "$dir/test.log" 2>&1
+      code=$?
+      first=$(grep -m1 -E 'Assertion failed|%Error' "$dir/test.log")
+      if [ $code -ne 0 ] && grep -q "Assertion failed in [^ ]*\.$instance\.[^ ]*\b$label\b" "$dir/test.log"; then
+        record "fire $label" pass "fault $fault, ${first:0:160}"
+      else
+        record "fire $label" fail "exit code $code, first error: ${first:-none}, see $dir/test.log"
+      fi
+    fi
+  fi
+fi
 
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]

@@ -106,6 +106,12 @@ module pyr_formal_kill #(
       logic direct_owed;
       logic held_owed;
 
+      // Leave out a pass that this cycle's flush cancels, because the pass
+      // itself ignores that flush
+      wire passed = rd_pass[p] && !(s_flush_valid
+          && s_flush_thread == rd_thread[p*THREAD_BITS+:THREAD_BITS]
+          && younger(rd_rob[p*ROB_BITS+:ROB_BITS], s_flush_rob));
+
       always_comb begin
         direct_owed = 1'b0;
         held_owed   = 1'b0;
@@ -131,7 +137,7 @@ module pyr_formal_kill #(
         if (rst) begin
           owed_reg <= '0;
         end else begin
-          owed_reg[0] <= rd_pass[p];
+          owed_reg[0] <= passed;
           for (int a = 1; a < AGES; a++) begin
             owed_reg[a] <= owed_reg[a-1] && !removed[a-1] && !missed[a-1];
           end

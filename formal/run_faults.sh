@@ -6,7 +6,9 @@ cd "$(dirname "$0")/.."
 
 out=build/formal/faults
 
-# Each fault changes one line of one unit in a copy of the RTL. A wrap fault
+# Each fault changes one line of one unit in a copy of the RTL. With --copy
+# DIR the script writes the copy of the one fault named to DIR and stops,
+# which check_twins.sh uses to fire a twin in simulation. A wrap fault
 # renames the unit and wraps it in a module of the old name that makes one
 # connection in place of the plain one. An edit fault replaces one line of
 # the unit. Each is run as a bounded check from reset to the depth given.
@@ -25,6 +27,11 @@ faults=(
   "wait_stuck edit pyr_sched_guard progress 60 progress_bound wait_reg[t*WAIT_BITS+:WAIT_BITS] + 1'b1;|wait_reg[t*WAIT_BITS+:WAIT_BITS];"
 )
 
+copy_to=""
+if [ "${1:-}" = --copy ]; then
+  copy_to=$2
+  shift 2
+fi
 only=" ${*:-} "
 passed=0
 failed=0
@@ -75,7 +82,7 @@ for fault in "${faults[@]}"; do
   read -r name kind unit task depth property change <<< "$fault"
   if [ "$only" != "  " ] && [[ "$only" != *" $name "* ]]; then continue; fi
   echo "fault $name: $kind $unit ($change), expected to fail $property in task $task"
-  dir=$out/$name/rtl
+  dir=${copy_to:-$out/$name/rtl}
   rm -rf "$dir"
   mkdir -p "$dir"
   cp rtl/*.v rtl/*.vh rtl/pyr.f "$dir/"
@@ -84,6 +91,13 @@ for fault in "${faults[@]}"; do
   elif ! edit_unit "$dir" "$unit" "$change"; then
     failed=$((failed + 1))
     echo "FAIL  fault $name could not be applied"
+    continue
+  fi
+
+  # Stop at the copy when another script runs it
+  if [ -n "$copy_to" ]; then
+    passed=$((passed + 1))
+    echo "PASS  fault $name written to $dir"
     continue
   fi
   bash formal/run_formal.sh --out "$out/$name" --rtl "$dir" --tasks "$task" \

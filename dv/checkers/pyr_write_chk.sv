@@ -230,6 +230,7 @@ module pyr_write_chk #(
     logic [ROB_BITS-1:0] rob;
   } passed_t;
 
+  // A pass ignores the flush of its own cycle, so the flush is applied here
   for (genvar p = 0; p < ISSUE_WIDTH; p++) begin : g_kill
     localparam LOAD_PORT = PORT_CLASSES[p*MASK_BITS+MASK_LOAD];
     localparam LOAD_INDEX = pyr_load_index(PORT_CLASSES, p);
@@ -271,7 +272,9 @@ module pyr_write_chk #(
         for (int a = 0; a < AGES; a++) passed_reg[a] <= '0;
       end else begin
         passed_reg[0] <= '{
-            owed: rd_pass[p],
+            owed: rd_pass[p] && !removed(
+                rd_thread[p*THREAD_BITS+:THREAD_BITS], rd_rob[p*ROB_BITS+:ROB_BITS]
+            ),
             op_class: rd_class[p*CLASS_BITS+:CLASS_BITS],
             dest_valid: rd_dest_valid[p],
             tag: rd_dest_tag[p*TAG_BITS+:TAG_BITS],
