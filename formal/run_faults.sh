@@ -7,8 +7,8 @@ cd "$(dirname "$0")/.."
 out=build/formal/faults
 
 # Each fault changes one line of one unit in a copy of the RTL. With --copy
-# DIR the script writes the copy of the one fault named to DIR and stops,
-# which check_twins.sh uses to fire a twin in simulation. A wrap fault
+# DIR the script writes the copy of the fault named to DIR and stops, which
+# check_twins.sh uses to fire a twin in simulation. A wrap fault
 # renames the unit and wraps it in a module of the old name that makes one
 # connection in place of the plain one. An edit fault replaces one line of
 # the unit. Each is run as a bounded check from reset to the depth given.
@@ -24,14 +24,20 @@ faults=(
   "thread_lost wrap pyr_sched_age guard 12 guard_oldest_once .disp_thread('0)"
   "pass_kept wrap pyr_iq guard 12 guard_leave_gone .rd_pass('0)"
   "read_conflict_stuck wrap pyr_repair guard 24 guard_span_exact .rd_conflict_read(rd_valid)"
+  "busy_lost edit pyr_sched cmpl 12 result_once = busy_reg[p*BUSY_BITS+:BUSY_BITS] & ~returned;|= {BUSY_BITS{1'b0}};"
+  "kill_spread edit pyr_sched guard 12 guard_kill_apart (ar_entry_reg[p*ENTRY_BITS+:ENTRY_BITS] == ENTRY);|1'b1;"
   "wait_stuck edit pyr_sched_guard progress 60 progress_bound wait_reg[t*WAIT_BITS+:WAIT_BITS] + 1'b1;|wait_reg[t*WAIT_BITS+:WAIT_BITS];"
 )
 
 copy_to=""
-if [ "${1:-}" = --copy ]; then
-  copy_to=$2
-  shift 2
-fi
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --out) out=$2; shift 2 ;;
+    --copy) copy_to=$2; shift 2 ;;
+    -*) echo "usage: formal/run_faults.sh [--out DIR] [--copy DIR] [FAULT ...]" >&2; exit 2 ;;
+    *) break ;;
+  esac
+done
 only=" ${*:-} "
 passed=0
 failed=0

@@ -131,12 +131,19 @@ synthesis, scheduler before this release) reached global routing with a worst
 setup slack of -1.34 ps at the slow corner. Its detailed routing was stopped
 at 60% and has no result.
 
-`make formal` runs the SymbiYosys tasks of `formal/pyr.sby` at the proof build
-(2 banks, 8-entry queue, `ROB_BITS` 3). In its last run, before this release,
-all five passed (about 11 minutes). Bank read ports are proved by k-induction
-(depth 10). Write ports (depth 15), completion once and completion by X+L+2
-(depth 11) and the guard span (depth 19) are bounded checks, and a bounded task
-proves nothing beyond its depth. It has not been run on this release.
+`make formal` runs the seven SymbiYosys tasks of `formal/pyr.sby` at the proof
+build (2 threads, 2 banks of 1R1W, 8-entry queue, `GUARD_WAIT` 16,
+`GUARD_KILLS` 9, `ROB_BITS` 3). Six of them prove their properties for all
+time by k-induction, with helper invariants where needed: no bank read or
+write port is granted twice in a cycle, each micro-op completes once and in
+time or is flushed, no killed micro-op writes, the progress guard facts, and
+the progress bound, which is 47 cycles at the proof build. The seventh covers
+events to show that the runs are not empty. Every property also runs as a
+concurrent assertion in the bound checkers of every `make test` build, and
+`formal/check_twins.sh` checks that they are there and fires one of them on a
+faulty copy of the RTL. `formal/run_faults.sh` shows with planted bugs that
+each task can fail. The tasks, their depths, times and faults are described
+in [formal/README.rst](formal/README.rst).
 
 `make mutants` ran the 30 one-line faults of `dv/mutants/mutants.tsv` (these
 are deliberate test bugs, applied to copies only) on an earlier design. The
@@ -166,10 +173,9 @@ its reason.
   stopped in detailed routing. No hold slack, DRC count or gate-level result
   exists for it.
 - `make coverage` does not exist, and `make formal` and `make mutants` are not
-  part of CI. Neither has been run on this release, and the proof harness
-  does not yet drive the new `s_fill_dest_valid` input. The formal proofs are
-  bounded except for the bank read ports, and the progress bound lies beyond
-  every proof depth.
+  part of CI. `make mutants` has not been run on this release. The formal
+  proofs hold at the proof build only, and they check control, never data
+  values.
 - The mutant table still holds lines of the earlier scheduler, so rows whose
   lines are gone (m08 among them) have not been marked removed and replaced by
   new draws yet. On the earlier scheduler, m08 survived its listed test and was
