@@ -16,6 +16,7 @@ out=build/formal/faults
 # the connection, or the line and its replacement split by a bar.
 faults=(
   "bank_busy_lost wrap pyr_arb_read read 10 read_slot_row .bank_busy('0)"
+  "bank_swapped wrap pyr_arb_read read 10 read_slot_bank .src0_tag(src0_tag^{ISSUE_WIDTH{\$clog2(PREGS)'(1)}})"
   "hold_lost wrap pyr_byp write 12 write_bank_limit .rd_hold('0)"
   "flush_lost wrap pyr_byp cmpl 12 cmpl_live .s_flush_valid(1'b0)"
   "result_lost wrap pyr_byp cmpl 12 cmpl_in_time .s_result_valid(s_result_valid&~ISSUE_WIDTH'(1))"
