@@ -130,8 +130,6 @@ module pyr_formal_lemmas #(
     input wire [ISSUE_WIDTH-1:0] resolve_valid,
     input wire [ISSUE_WIDTH-1:0] resolve_hit,
     input wire [ISSUE_WIDTH*4-1:0] resolve_slot,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] resolve_thread,
-    input wire [ISSUE_WIDTH*ROB_BITS-1:0] resolve_rob,
     input wire [ISSUE_WIDTH*STAGES-1:0] exec_miss,
 
     // Select limits
@@ -657,26 +655,19 @@ module pyr_formal_lemmas #(
               || (staged && (slot != 4'd0 && (slot & (slot - 4'd1)) == 4'd0) && spec == slot));
         end
 
-        wire [ID_BITS-1:0] resolve_id = id_of(
-            resolve_thread[i*THREAD_BITS+:THREAD_BITS], resolve_rob[i*ROB_BITS+:ROB_BITS]
-        );
+        // The resolution applied this cycle, sampled at the last load stage
+        // of the cycle before, carries no id, so its slot is matched instead
         localparam R = i * STAGES + LAT_LOAD - 2;
+        wire [3:0] resolved = resolve_slot[i*4+:4];
 
         lemma_load_resolved :
         assert property (@(posedge clk) rst || !resolve_valid[i]
-            || (exec_alive[R] && exec_class[R*2+:2] == 2'd2
-                && resolve_id == id_of(
-            exec_thread[R*THREAD_BITS+:THREAD_BITS], exec_rob[R*ROB_BITS+:ROB_BITS]
-        ) && resolve_hit[i] == !exec_miss[R] &&
-            (resolve_slot[i*4+:4] != 4'd0 &&
-             (resolve_slot[i*4+:4] & (resolve_slot[i*4+:4] - 4'd1)) == 4'd0) &&
-            flight_spec[(i*SLOTS+1)*SPEC_BITS+LOAD_INDEX*4+:4] == resolve_slot[i*4+:4]));
+            || (exec_alive[R] && exec_class[R*2+:2] == 2'd2 && resolve_hit[i] == !exec_miss[R]
+                && (resolved & (resolved - 4'd1)) == 4'd0
+                && flight_spec[(i*SLOTS+1)*SPEC_BITS+LOAD_INDEX*4+:4] == resolved));
         lemma_load_resolving :
         assert property (@(posedge clk) rst
-            || !(exec_alive[R] && exec_class[R*2+:2] == 2'd2) || (resolve_valid[i]
-                && resolve_id == id_of(
-            exec_thread[R*THREAD_BITS+:THREAD_BITS], exec_rob[R*ROB_BITS+:ROB_BITS]
-        )));
+            || !(exec_alive[R] && exec_class[R*2+:2] == 2'd2) || resolve_valid[i]);
 
         lemma_load_issued :
         assert property (@(posedge clk) rst

@@ -728,8 +728,6 @@ module pyr_formal_top #(
   wire [ISSUE_WIDTH-1:0] resolve_valid;
   wire [ISSUE_WIDTH-1:0] resolve_hit;
   wire [ISSUE_WIDTH*4-1:0] resolve_slot;
-  wire [ISSUE_WIDTH*THREAD_BITS-1:0] resolve_thread;
-  wire [ISSUE_WIDTH*ROB_BITS-1:0] resolve_rob;
 
   generate
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_holders
@@ -766,11 +764,13 @@ module pyr_formal_top #(
             dut.u_repair.g_load[p].g_port.stage_thread_reg;
         assign load_rob[p*(LAT_LOAD-1)*ROB_BITS+:(LAT_LOAD-1)*ROB_BITS] =
             dut.u_repair.g_load[p].g_port.stage_rob_reg;
-        assign resolve_valid[p] = dut.u_repair.g_load[p].g_port.resolve_valid_reg;
-        assign resolve_hit[p] = dut.u_repair.g_load[p].g_port.resolve_hit_reg;
-        assign resolve_slot[p*4+:4] = dut.u_repair.g_load[p].g_port.resolve_slot_reg;
-        assign resolve_thread[p*THREAD_BITS+:THREAD_BITS] = dut.u_repair.g_load[p].g_port.resolve_thread_reg;
-        assign resolve_rob[p*ROB_BITS+:ROB_BITS] = dut.u_repair.g_load[p].g_port.resolve_rob_reg;
+        localparam LOAD_INDEX = pyr_formal_load_ports(PORT_CLASSES & ((1 << (3 * p)) - 1));
+        wire [3:0] hit_slot = dut.u_repair.spec_hit_reg[LOAD_INDEX*4+:4];
+        wire [3:0] miss_slot = dut.u_repair.spec_miss_reg[LOAD_INDEX*4+:4];
+
+        assign resolve_valid[p] = (hit_slot | miss_slot) != '0;
+        assign resolve_hit[p] = miss_slot == '0;
+        assign resolve_slot[p*4+:4] = hit_slot | miss_slot;
       end else begin : g_plain
         assign load_valid[p*(LAT_LOAD-1)+:LAT_LOAD-1] = '0;
         assign load_slot[p*(LAT_LOAD-1)*4+:(LAT_LOAD-1)*4] = '0;
@@ -779,8 +779,6 @@ module pyr_formal_top #(
         assign resolve_valid[p] = 1'b0;
         assign resolve_hit[p] = 1'b0;
         assign resolve_slot[p*4+:4] = '0;
-        assign resolve_thread[p*THREAD_BITS+:THREAD_BITS] = '0;
-        assign resolve_rob[p*ROB_BITS+:ROB_BITS] = '0;
       end
 
       for (genvar slot = 0; slot <= LAT_MAX; slot = slot + 1) begin : g_spec
@@ -901,8 +899,6 @@ module pyr_formal_top #(
       .resolve_valid(resolve_valid),
       .resolve_hit(resolve_hit),
       .resolve_slot(resolve_slot),
-      .resolve_thread(resolve_thread),
-      .resolve_rob(resolve_rob),
       .exec_miss(stage_miss_reg),
       .busy(dut.u_sched.busy_reg),
       .second_beat(dut.u_sched.second_beat_reg),
