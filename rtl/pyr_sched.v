@@ -139,8 +139,7 @@ module pyr_sched #(
   localparam PICK_DEST_VALID = PICK_SRC1_TAG + TAG_BITS;
   localparam PICK_DEST_TAG = PICK_DEST_VALID + 1;
   localparam PICK_TWO_BEAT = PICK_DEST_TAG + TAG_BITS;
-  localparam PICK_NOW = PICK_TWO_BEAT + 1;
-  localparam PICK_SPEC = PICK_NOW + 1;
+  localparam PICK_SPEC = PICK_TWO_BEAT + 1;
   localparam PICK_ENTRY = PICK_SPEC + SPEC_BITS;
   localparam PICK_DUE = PICK_ENTRY + ENTRY_BITS;
   localparam PICK_BITS = PICK_DUE + DUE_BITS;
@@ -259,6 +258,7 @@ module pyr_sched #(
   wire [ISSUE_WIDTH-1:0] sel_any;
   wire [ISSUE_WIDTH-1:0] sel_valid;
   wire [ISSUE_WIDTH-1:0] sel_now;
+  wire [ISSUE_WIDTH*TAG_BITS-1:0] sel_now_tag;
   wire [ISSUE_WIDTH*TAG_BITS-1:0] sel_tag;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec_self;
@@ -305,6 +305,7 @@ module pyr_sched #(
       .rst(rst),
       .sel_valid(sel_valid),
       .sel_now(sel_now),
+      .sel_now_tag(sel_now_tag),
       .sel_tag(sel_tag),
       .sel_spec(sel_spec),
       .sel_spec_self(sel_spec_self),
@@ -552,6 +553,36 @@ module pyr_sched #(
 
   assign sel_grant = grant;
 
+  // Read the select-cycle broadcast of each ALU port straight from the grant.
+  // The tags of entries that broadcast now are gathered per port ahead of
+  // select, so the lane tag waits for one AND-OR after the grant only.
+  generate
+    for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_now
+      if (PORT_CLASSES[p*MASK_BITS+MASK_ALU]) begin : g_alu
+        wire [IQ_ENTRIES-1:0] now_here;
+
+        for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
+          assign now_here[e] = entry_now[e] & port_onehot[e*ISSUE_WIDTH+p];
+        end
+
+        for (b = 0; b < TAG_BITS; b = b + 1) begin : g_tag_bit
+          wire [IQ_ENTRIES-1:0] column;
+
+          for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
+            assign column[e] = now_here[e] & entry_dest_tag[e*TAG_BITS+b];
+          end
+
+          assign sel_now_tag[p*TAG_BITS+b] = |(grant & column);
+        end
+
+        assign sel_now[p] = |(grant & now_here);
+      end else begin : g_other
+        assign sel_now[p] = 1'b0;
+        assign sel_now_tag[p*TAG_BITS+:TAG_BITS] = {TAG_BITS{1'b0}};
+      end
+    end
+  endgenerate
+
   // Pack the fields of each entry that the selected micro-op carries
   wire [IQ_ENTRIES*PICK_BITS-1:0] payload;
 
@@ -563,7 +594,6 @@ module pyr_sched #(
         entry_due[e*DUE_BITS+:DUE_BITS],
         ENTRY,
         src_spec[2*e*SPEC_BITS+:SPEC_BITS] | src_spec[(2*e+1)*SPEC_BITS+:SPEC_BITS],
-        entry_now[e],
         entry_two_beat[e],
         entry_dest_tag[e*TAG_BITS+:TAG_BITS],
         entry_dest_valid[e],
@@ -623,7 +653,6 @@ module pyr_sched #(
       assign pick_dest_valid[p] = fields[PICK_DEST_VALID];
       assign sel_tag[p*TAG_BITS+:TAG_BITS] = fields[PICK_DEST_TAG+:TAG_BITS];
       assign pick_two_beat[p] = fields[PICK_TWO_BEAT];
-      assign sel_now[p] = fields[PICK_NOW];
       assign sel_spec[p*SPEC_BITS+:SPEC_BITS] = fields[PICK_SPEC+:SPEC_BITS] & ~spec_hit;
       assign pick_entry[p*ENTRY_BITS+:ENTRY_BITS] = fields[PICK_ENTRY+:ENTRY_BITS];
       assign sel_due[p*DUE_BITS+:DUE_BITS] = fields[PICK_DUE+:DUE_BITS];
@@ -754,7 +783,9 @@ module pyr_sched #(
       wire [CLASS_BITS-1:0] pass_class = entry_class[entry*CLASS_BITS+:CLASS_BITS];
       wire late = late_set_of(pass_class);
 
-      assign pass_set[p] = rd_pass[p] & entry_dest_valid[entry] & (pass_class != CLASS_LOAD) & ~late;
+      wire short = (pass_class != CLASS_LOAD) & ~late;
+
+      assign pass_set[p] = rd_pass[p] & entry_dest_valid[entry] & short;
       assign pass_tag[p*TAG_BITS+:TAG_BITS] = entry_dest_tag[entry*TAG_BITS+:TAG_BITS];
     end
   endgenerate

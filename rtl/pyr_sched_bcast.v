@@ -27,6 +27,7 @@ module pyr_sched_bcast #(
     // Micro-ops selected this cycle, one per port
     input wire [ISSUE_WIDTH-1:0] sel_valid,
     input wire [ISSUE_WIDTH-1:0] sel_now,
+    input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] sel_now_tag,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] sel_tag,
     input wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] sel_spec,
     input wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] sel_spec_self,
@@ -172,7 +173,8 @@ module pyr_sched_bcast #(
 
   // Drive the lanes. A held pending broadcast and an ALU micro-op selected
   // this cycle never meet on one port, so the registered record steers the
-  // lane mux and the select-cycle tag passes through one gate only.
+  // lane mux and the select-cycle tag, zero unless a broadcast is selected,
+  // is ORed in.
   wire [LANES-1:0] lane_valid_all;
   wire [LANES*TAG_BITS-1:0] lane_tag_all;
   wire [LANES*SPEC_BITS-1:0] lane_spec_all;
@@ -185,10 +187,10 @@ module pyr_sched_bcast #(
       localparam HEAD = p * CANCEL_SLOTS;
 
       wire pending = pend_hold[HEAD];
+      wire [TAG_BITS-1:0] held_tag = {TAG_BITS{pending}} & pend_tag_reg[HEAD*TAG_BITS+:TAG_BITS];
 
       assign lane_valid_all[p] = pend_live[HEAD] | sel_now[p];
-      assign lane_tag_all[p*TAG_BITS+:TAG_BITS] = pending ? pend_tag_reg[HEAD*TAG_BITS+:TAG_BITS]
-          : sel_tag[p*TAG_BITS+:TAG_BITS];
+      assign lane_tag_all[p*TAG_BITS+:TAG_BITS] = held_tag | sel_now_tag[p*TAG_BITS+:TAG_BITS];
       assign lane_spec_all[p*SPEC_BITS+:SPEC_BITS] = pending
           ? ((pend_spec_reg[HEAD*SPEC_BITS+:SPEC_BITS] | pend_self_reg[HEAD*SPEC_BITS+:SPEC_BITS])
           & ~spec_hit) : sel_spec[p*SPEC_BITS+:SPEC_BITS];
@@ -230,6 +232,8 @@ module pyr_sched_bcast #(
         if (d + 1 < CANCEL_SLOTS) begin : g_shift
           localparam NEXT = SLOT + 1;
 
+          wire [THREAD_BITS-1:0] next_thread = pend_thread_reg[NEXT*THREAD_BITS+:THREAD_BITS];
+
           assign pend_valid_next[SLOT] = add | pend_live[NEXT];
           assign pend_tag_next[SLOT*TAG_BITS+:TAG_BITS] = add ? sel_tag[p*TAG_BITS+:TAG_BITS]
               : pend_tag_reg[NEXT*TAG_BITS+:TAG_BITS];
@@ -238,8 +242,8 @@ module pyr_sched_bcast #(
           assign pend_self_next[SLOT*SPEC_BITS+:SPEC_BITS] = add
               ? sel_spec_self[p*SPEC_BITS+:SPEC_BITS] : pend_self_reg[NEXT*SPEC_BITS+:SPEC_BITS];
           assign pend_set_next[SLOT] = add ? sel_late_set[p] : pend_set_reg[NEXT];
-          assign pend_thread_next[SLOT*THREAD_BITS+:THREAD_BITS] = add
-              ? sel_thread[p*THREAD_BITS+:THREAD_BITS] : pend_thread_reg[NEXT*THREAD_BITS+:THREAD_BITS];
+          assign pend_thread_next[SLOT*THREAD_BITS+:THREAD_BITS] =
+              add ? sel_thread[p*THREAD_BITS+:THREAD_BITS] : next_thread;
           assign pend_rob_next[SLOT*ROB_BITS+:ROB_BITS] = add ? sel_rob[p*ROB_BITS+:ROB_BITS]
               : pend_rob_reg[NEXT*ROB_BITS+:ROB_BITS];
         end else begin : g_last
