@@ -228,16 +228,27 @@ Bypass (``pyr_byp`` to the others)
       * - ``fill_bcast_valid``, ``fill_bcast_tag``, ``fill_bcast_thread``,
           ``fill_bcast_rob``
         - 1, TAG_BITS, THREAD_BITS, ROB_BITS
-        - the fill lane broadcast, ``FILL_LEAD`` cycles before its write
+        - the fill lane broadcast, ``FILL_LEAD`` cycles before its write, from
+          registers only, so a fill removed by the flush of the same cycle is
+          still broadcast (like the ALU lanes) and ``pyr_sched`` keeps it out
+          of its records
       * - ``wr_valid``, ``wr_tag``, ``wr_data``
         - COMPLETION_LANES, times TAG_BITS, times DATA_BITS
         - writes at the end of this cycle: direct lanes, hold lanes, fill
+      * - ``wr_due``
+        - COMPLETION_LANES
+        - from registers: the lane has its write slot this cycle, and only the
+          flush or a missing result can clear its ``wr_valid``
 
 Other signals
    ``fill_claim_valid``, ``fill_claim_thread``, ``fill_claim_rob``,
    ``fill_claim_tag`` and ``fill_claim_data`` pass a claimed fill from
    ``pyr_arb`` to the delay line in ``pyr_byp``, in the claim cycle. The fill
-   is written ``FILL_OFFSET`` cycles later. ``guard_fill_pause`` from
+   is written ``FILL_OFFSET`` cycles later. ``fill_claim_dest_valid`` comes
+   with it from a copy of the fill buffer in ``pyr_top``, which takes the same
+   inputs as the one in ``pyr_arb`` and keeps the fill's destination valid bit
+   as its only data. A fill without a destination is neither broadcast, nor a
+   bypass producer, nor written, and still completes. ``guard_fill_pause`` from
    ``pyr_sched`` stops fill claims. ``slot_data`` (OPERANDS*DATA_BITS) carries
    the crossbar output from ``pyr_prf`` to ``pyr_byp`` in the read cycle.
 
@@ -314,36 +325,7 @@ micro-op. Select then takes that micro-op alone. The guard drops, and the turn
 passes to the next thread, when the micro-op leaves the read stage or is
 removed by a flush.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Quantity
-     - Formula
-     - Default
-   * - ``DRAIN``
-     - ``LAT_MAX - LAT_MIN + TB + 1``
-     - 4
-   * - ``SPAN``, cycles one guard is active at most
-     - ``max(DRAIN, 2) + 3 + TB``
-     - 7
-   * - ``GAP``, idle cycles between two guards of one thread at least
-     - ``min(GUARD_WAIT, 2*GUARD_KILLS - 1)``
-     - 7
-   * - ``PROGRESS_BOUND``
-     - ``2 + GUARD_WAIT + SPAN + (THREADS - 1) * (GUARD_WAIT / GAP + 2) * SPAN``
-     - 304
-
-TB is 1 when ``READ_PORTS`` is 1 and 0 otherwise, and the division rounds
-down. ``DRAIN`` covers the latest write claim of the last group selected
-before the guard, including a two-beat read and the write hold, and the fills
-claimed up to that cycle. The guarded micro-op is selected at most
-``max(DRAIN, 2)`` cycles after the guard starts, because one still in its kill
-window when the guard starts is back in the queue by then.
-
-The bound adds up the worst case. The watched micro-op asks for the guard
-after at most ``GUARD_WAIT`` counting cycles, two cycles after it is first
-watched. While it counts, every other thread can be served at most
-``GUARD_WAIT / GAP + 1`` times, and once it asks, at most one more time. Its
-own guard then brings it to the issue port within ``SPAN`` cycles. Note that
-the bound grows with ``THREADS`` and shrinks as ``GUARD_KILLS`` grows, because
-a thread whose micro-ops are killed quickly can be served again soon.
+``DRAIN``, ``SPAN`` and the progress bound they give are specified in
+:doc:`interface`, section Progress. ``DRAIN`` covers the latest write claim of
+the last group selected before the guard, including a two-beat read and the
+write hold, and the fills claimed up to that cycle.

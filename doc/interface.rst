@@ -227,6 +227,10 @@ Ports
      - in
      - H, R
      - the missed load
+   * - ``s_fill_dest_valid``
+     - in
+     - 1
+     - the missed load has a destination
    * - ``s_fill_tag``, ``s_fill_data``
      - in
      - G, D
@@ -394,10 +398,10 @@ For every load issued on load port n, the load unit presents
 ``s_ldres_valid[n]`` at X + ``LAT_LOAD`` - 2 with ``s_ldres_hit[n]``. On a hit
 the value follows on the issue port's result lane at X + ``LAT_LOAD``. On a
 miss no result follows; the load unit instead offers a fill on the fill port
-with the load's thread, ROB id, destination tag and value, no earlier than
+with the load's thread, ROB id, destination valid bit and tag (as shown on
+``m_issue_dest_valid`` and ``m_issue_dest_tag``) and value, no earlier than
 X + ``LAT_LOAD``. A missed load completes when its fill is written, on the fill
-completion lane. A load without a destination that misses still gets a fill,
-whose tag is ignored. A hit or miss presented for a load that the block has removed
+completion lane. A hit or miss presented for a load that the block has removed
 is ignored.
 
 A fill is taken in a cycle where ``s_fill_valid`` and ``s_fill_ready`` are both
@@ -408,6 +412,12 @@ the pipeline, and is written ``4 + LAT_MAX + TB`` cycles after its claim, where
 ``LAT_MAX`` is the largest class latency and TB is 1 when ``READ_PORTS`` is 1
 and 0 otherwise. Its tag is broadcast to waiting micro-ops four cycles before
 the write, and the fill completes in the cycle after the write.
+
+A load without a destination that misses still gets a fill, presented with
+``s_fill_dest_valid`` low. Its tag and value are ignored. The fill is held and
+claimed like any other, but it wakes no micro-op and nothing is written, and
+the load completes on the fill completion lane in the cycle after the one in
+which its write would have been made.
 
 Flush
 -----
@@ -499,8 +509,112 @@ whose readiness does not depend on an unresolved load or on a producer still
 inside its kill window. *U* reaches its issue port within ``PROGRESS_BOUND``
 cycles of becoming that micro-op, however the other threads collide with it,
 unless a flush removes it or an older micro-op of its thread takes its place.
-The formula for ``PROGRESS_BOUND`` and its default value are given in
-:doc:`architecture`.
+
+The bound comes from the progress guard, which is described in
+:doc:`architecture`, section Progress guard. It adds up the longest time each
+step can take between *U* becoming that micro-op and its issue port, using
+the quantities below. ``LAT_MIN`` is the smallest class latency, ``LAT_MAX``
+and TB are as in the section Loads and fills, and every division rounds down.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Formula
+     - Default
+     - Meaning
+   * - ``DRAIN``
+     - ``LAT_MAX - LAT_MIN + TB + 1``
+     - 4
+     - cycles an active guard keeps select empty
+   * - ``SPAN``
+     - ``max(DRAIN, 2) + 3 + TB``
+     - 7
+     - cycles one guard is active at most
+   * - ``GAP``
+     - ``min(GUARD_WAIT, 2*GUARD_KILLS - 1)``
+     - 7
+     - counting cycles a thread needs before it asks for a guard again
+   * - ``TURNS``
+     - ``min((GUARD_WAIT + T) / GAP + 1, GUARD_WAIT / GAP + 2)``
+     - 10
+     - guards one other thread can have before *U*'s own
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+     - Default
+   * - *U* enters the guard's watch register and starts to count
+     - 2
+     - 2
+   * - *U* counts cycles until it asks for a guard
+     - ``GUARD_WAIT``
+     - 64
+   * - idle cycles before the guards that start after *U* asks
+     - T
+     - 4
+   * - guards of the other threads
+     - ``(T - 1) * TURNS * SPAN``
+     - 210
+   * - *U*'s own guard, from its start to *U*'s issue port
+     - ``SPAN``
+     - 7
+   * - ``PROGRESS_BOUND``, the sum
+     - ``2 + GUARD_WAIT + T + SPAN + (T - 1) * TURNS * SPAN``
+     - 287
+
+A counting cycle is one in which no guard is active, because every count of
+the guard stops while a guard is active. *U* asks for its guard once it has
+counted ``GUARD_WAIT`` cycles, or earlier when it has been killed
+``GUARD_KILLS`` times. A guard keeps select empty for ``DRAIN`` cycles, so
+that nothing selected before it can meet the guarded micro-op, and then
+selects that micro-op alone. It selects it at most ``max(DRAIN, 2)`` cycles
+after it starts, because a micro-op still in its kill window at the start is
+back in the queue by then, and it drops once the micro-op leaves the read
+stage, which is at most ``SPAN`` cycles after the start. ``SPAN`` is therefore
+both the length of another thread's guard and the time from the start of
+*U*'s own guard to *U*'s issue port.
+
+Guards are served one at a time in round-robin order. When a request waits as
+a guard drops, the next guard starts in the second cycle after, so one idle
+cycle lies between them. Such idle cycles are counting cycles. Before *U*
+asks they are part of its ``GUARD_WAIT``. After it asks, at most T guards
+start, one for each other thread and *U*'s own, so at most T idle cycles are
+added.
+
+A thread asks again only after its next watched micro-op has counted ``GAP``
+cycles, because the counts restart when the watched micro-op changes and a
+micro-op can be killed at most every second cycle. Every guard of another
+thread that delays *U* starts from a request made by the time *U*'s guard
+starts, which is at most ``GUARD_WAIT + T`` counting cycles after *U* starts
+to count, so one other thread can have at most ``(GUARD_WAIT + T) / GAP + 1``
+of them. The first of these can be a guard already active when *U* starts to
+count. Round-robin order gives a second limit. At most ``GUARD_WAIT / GAP +
+1`` guards of one thread fall within *U*'s ``GUARD_WAIT`` counting cycles,
+and once *U* has asked, that thread is served at most once more. ``TURNS`` is
+the smaller of the two limits.
+
+The bound on each shipped build is given below. The bound progress checker
+asserts it in every top-level test and in the ``pyr_sched`` unit tests, and it
+prints the longest wait of the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``PROGRESS_BOUND``
+   * - default, noskip, noshare
+     - 287
+   * - t1b4
+     - 76
+   * - t2b8
+     - 156
+   * - t6b16
+     - 520
+   * - t8b32
+     - 620
 
 Reset
 -----
