@@ -276,19 +276,25 @@ one loop that must close in a cycle. It is built as follows.
 
 * A source is cleared by ANDing its registered wake record and speculation
   bits with ``wake_withdraw`` and ``spec_miss``. No tag is compared again.
-* A request is the entry's registered state ANDed with both effective
-  sources. The port limits (a second read beat, a result cycle already taken
-  on a port with several classes) come from registers.
+  For the request, the records and speculation bits of both sources of an
+  entry are ORed ahead of time, so one AND-OR clears the pair.
+* A request is the entry's registered state ANDed with both registered ready
+  bits and the inverted pair clear. The port limits (a second read beat, a
+  result cycle already taken on a port with several classes) come from
+  registers.
 * The age matrix keeps, per pair of entries, which is older and whether they
   share a port and a thread. A grant is one AND-OR of the requests against a
   registered column.
 * The selected micro-op's fields are read with an AND-OR over the one-hot
-  grant. Whether it broadcasts in its select cycle is decoded per entry
-  before select. The lane mux is steered by the registered pending
-  broadcast, because a held pending broadcast and a new ALU broadcast never
-  meet on one port.
+  grant. The tag and speculation bits of the ALU lanes in the select cycle
+  are read straight from the grant instead, from columns gathered per port
+  before select (entries that broadcast in their select cycle). They are
+  ORed with the held pending broadcast, which is zero unless one is held,
+  because a held pending broadcast and a new ALU broadcast never meet on one
+  port.
 * Each source takes its next state from one of the dispatch match, its held
-  state, a lane wakeup or the late catch, selected one-hot.
+  state, a lane wakeup or the late catch. The lane fields are zero unless
+  their lane hits, so they are taken without waiting for the OR of all hits.
 
 Wakeup, request and select do not look at the flush of their own cycle. A
 micro-op that this flush removes can be selected, enters the issue-group

@@ -259,6 +259,7 @@ module pyr_sched #(
   wire [ISSUE_WIDTH-1:0] sel_valid;
   wire [ISSUE_WIDTH-1:0] sel_now;
   wire [ISSUE_WIDTH*TAG_BITS-1:0] sel_now_tag;
+  wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_now_spec;
   wire [ISSUE_WIDTH*TAG_BITS-1:0] sel_tag;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec_self;
@@ -306,6 +307,7 @@ module pyr_sched #(
       .sel_valid(sel_valid),
       .sel_now(sel_now),
       .sel_now_tag(sel_now_tag),
+      .sel_now_spec(sel_now_spec),
       .sel_tag(sel_tag),
       .sel_spec(sel_spec),
       .sel_spec_self(sel_spec_self),
@@ -350,7 +352,7 @@ module pyr_sched #(
   );
 
   // Source state, operand 2e+s is source s of entry e
-  wire [ITEMS-1:0] effective;
+  wire [IQ_ENTRIES-1:0] pair_effective;
   wire [ITEMS-1:0] settled;
   wire [ITEMS*SPEC_BITS-1:0] src_spec;
 
@@ -397,7 +399,7 @@ module pyr_sched #(
       .wake_withdraw(wake_withdraw),
       .spec_hit(spec_hit),
       .spec_miss(spec_miss),
-      .src_effective(effective),
+      .pair_effective(pair_effective),
       .src_settled(settled),
       .src_spec(src_spec)
   );
@@ -489,8 +491,7 @@ module pyr_sched #(
       wire port_free = ~block[due];
       wire guard_allows = ~guard_hold | (guard_serve & (guard_entry == ENTRY));
 
-      assign request[e] = entry_waiting[e] & port_free & guard_allows & effective[2*e]
-          & effective[2*e+1];
+      assign request[e] = entry_waiting[e] & port_free & guard_allows & pair_effective[e];
       assign candidate[e] = entry_valid[e] & settled[2*e] & settled[2*e+1];
       assign entry_due[e*DUE_BITS+:DUE_BITS] = due;
       assign entry_now[e] = entry_dest_valid[e] & (due == {DUE_BITS{1'b0}});
@@ -554,8 +555,8 @@ module pyr_sched #(
   assign sel_grant = grant;
 
   // Read the select-cycle broadcast of each ALU port straight from the grant.
-  // The tags of entries that broadcast now are gathered per port ahead of
-  // select, so the lane tag waits for one AND-OR after the grant only.
+  // The tags and load bits of entries that broadcast now are gathered per port
+  // ahead of select, so the lane waits for one AND-OR after the grant only.
   generate
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_now
       if (PORT_CLASSES[p*MASK_BITS+MASK_ALU]) begin : g_alu
@@ -575,10 +576,22 @@ module pyr_sched #(
           assign sel_now_tag[p*TAG_BITS+b] = |(grant & column);
         end
 
+        for (b = 0; b < SPEC_BITS; b = b + 1) begin : g_spec_bit
+          wire [IQ_ENTRIES-1:0] column;
+
+          for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
+            assign column[e] = now_here[e]
+                & (src_spec[2*e*SPEC_BITS+b] | src_spec[(2*e+1)*SPEC_BITS+b]);
+          end
+
+          assign sel_now_spec[p*SPEC_BITS+b] = |(grant & column) & ~spec_hit[b];
+        end
+
         assign sel_now[p] = |(grant & now_here);
       end else begin : g_other
         assign sel_now[p] = 1'b0;
         assign sel_now_tag[p*TAG_BITS+:TAG_BITS] = {TAG_BITS{1'b0}};
+        assign sel_now_spec[p*SPEC_BITS+:SPEC_BITS] = {SPEC_BITS{1'b0}};
       end
     end
   endgenerate

@@ -28,6 +28,7 @@ module pyr_sched_bcast #(
     input wire [ISSUE_WIDTH-1:0] sel_valid,
     input wire [ISSUE_WIDTH-1:0] sel_now,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] sel_now_tag,
+    input wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] sel_now_spec,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] sel_tag,
     input wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] sel_spec,
     input wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] sel_spec_self,
@@ -173,8 +174,8 @@ module pyr_sched_bcast #(
 
   // Drive the lanes. A held pending broadcast and an ALU micro-op selected
   // this cycle never meet on one port, so the registered record steers the
-  // lane mux and the select-cycle tag, zero unless a broadcast is selected,
-  // is ORed in.
+  // lane mux and the select-cycle tag and load bits, zero unless a broadcast
+  // is selected, are ORed in.
   wire [LANES-1:0] lane_valid_all;
   wire [LANES*TAG_BITS-1:0] lane_tag_all;
   wire [LANES*SPEC_BITS-1:0] lane_spec_all;
@@ -188,12 +189,14 @@ module pyr_sched_bcast #(
 
       wire pending = pend_hold[HEAD];
       wire [TAG_BITS-1:0] held_tag = {TAG_BITS{pending}} & pend_tag_reg[HEAD*TAG_BITS+:TAG_BITS];
+      wire [SPEC_BITS-1:0] held_spec = {SPEC_BITS{pending}}
+          & (pend_spec_reg[HEAD*SPEC_BITS+:SPEC_BITS] | pend_self_reg[HEAD*SPEC_BITS+:SPEC_BITS])
+          & ~spec_hit;
 
       assign lane_valid_all[p] = pend_live[HEAD] | sel_now[p];
       assign lane_tag_all[p*TAG_BITS+:TAG_BITS] = held_tag | sel_now_tag[p*TAG_BITS+:TAG_BITS];
-      assign lane_spec_all[p*SPEC_BITS+:SPEC_BITS] = pending
-          ? ((pend_spec_reg[HEAD*SPEC_BITS+:SPEC_BITS] | pend_self_reg[HEAD*SPEC_BITS+:SPEC_BITS])
-          & ~spec_hit) : sel_spec[p*SPEC_BITS+:SPEC_BITS];
+      assign lane_spec_all[p*SPEC_BITS+:SPEC_BITS] =
+          held_spec | sel_now_spec[p*SPEC_BITS+:SPEC_BITS];
       assign lane_thread[p*THREAD_BITS+:THREAD_BITS] = pending
           ? pend_thread_reg[HEAD*THREAD_BITS+:THREAD_BITS] : sel_thread[p*THREAD_BITS+:THREAD_BITS];
       assign lane_rob[p*ROB_BITS+:ROB_BITS] = pending ? pend_rob_reg[HEAD*ROB_BITS+:ROB_BITS]

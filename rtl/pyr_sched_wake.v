@@ -56,8 +56,10 @@ module pyr_sched_wake #(
     input wire [pyr_load_ports(PORT_CLASSES)*4-1:0] spec_hit,
     input wire [pyr_load_ports(PORT_CLASSES)*4-1:0] spec_miss,
 
+    // Entries with both sources effective
+    output wire [IQ_ENTRIES-1:0] pair_effective,
+
     // Source state, operand 2e+s is source s of entry e
-    output wire [2*IQ_ENTRIES-1:0] src_effective,
     output wire [2*IQ_ENTRIES-1:0] src_settled,
     output wire [2*IQ_ENTRIES*pyr_load_ports(PORT_CLASSES)*4-1:0] src_spec
 );
@@ -71,6 +73,10 @@ module pyr_sched_wake #(
   genvar l;
   genvar k;
   genvar a;
+
+  // Wake records, one bit per lane and age, and load bits of every source
+  wire [2*IQ_ENTRIES*RECORD_BITS-1:0] src_record;
+  wire [2*IQ_ENTRIES-1:0] src_ready;
 
   generate
     for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
@@ -115,9 +121,12 @@ module pyr_sched_wake #(
           end
         end
 
+        // Take the lane fields without waiting for the OR of all hits. A lane
+        // field is zero unless its lane hits, and the lanes clear the resolved
+        // load bits themselves.
         wire woken = tag_valid & (|hit);
         wire woken_port = |hit[ISSUE_WIDTH-1:0];
-        wire [SPEC_BITS-1:0] woken_spec = or_spec(hit_spec) & ~spec_hit;
+        wire [SPEC_BITS-1:0] woken_spec = or_spec(hit_spec);
         wire [PORT_BITS-1:0] woken_lane = or_lane(hit_lane);
         wire [WAKE_AGES-1:0] woken_age = {{(WAKE_AGES - 1) {1'b0}}, woken_port};
 
@@ -158,7 +167,7 @@ module pyr_sched_wake #(
         // Choose one source of the next state: dispatch, hold, lane or catch
         wire use_match = dispatched;
         wire use_hold = ~dispatched & effective;
-        wire use_wake = ~dispatched & ~effective & woken;
+        wire use_wake = ~dispatched & ~effective & tag_valid;
         wire use_catch = ~dispatched & ~effective & ~woken & catch_any;
 
         wire ready_next = dispatched ? (|slot_match_ready) : (effective | woken | catch_any);
@@ -198,10 +207,20 @@ module pyr_sched_wake #(
           lane_reg <= lane_next;
         end
 
-        assign src_effective[OPERAND] = effective;
+        assign src_record[OPERAND*RECORD_BITS+:RECORD_BITS] = record;
+        assign src_ready[OPERAND] = ready_reg;
         assign src_settled[OPERAND] = ready_reg & ~|spec_reg & ~|age_reg;
         assign src_spec[OPERAND*SPEC_BITS+:SPEC_BITS] = spec_reg;
       end
+
+      // Clear both sources of an entry with one AND-OR ahead of its request
+      wire [RECORD_BITS-1:0] pair_record = src_record[2*e*RECORD_BITS+:RECORD_BITS]
+          | src_record[(2*e+1)*RECORD_BITS+:RECORD_BITS];
+      wire [SPEC_BITS-1:0] pair_spec = src_spec[2*e*SPEC_BITS+:SPEC_BITS]
+          | src_spec[(2*e+1)*SPEC_BITS+:SPEC_BITS];
+      wire pair_lost = |(pair_record & wake_withdraw) | |(pair_spec & spec_miss);
+
+      assign pair_effective[e] = src_ready[2*e] & src_ready[2*e+1] & ~pair_lost;
     end
   endgenerate
 
