@@ -26,17 +26,20 @@ UNROLL_LIMIT := 100000
 # shell escape in front of a sized value is removed for it.
 yosys_options = $(subst \',',$(BUILD_$(1)))
 
-.PHONY: help lint elab test $(addprefix lint-,$(CHECK_BUILDS)) $(addprefix elab-,$(CHECK_BUILDS))
+.PHONY: help lint elab test coverage coverage-report $(addprefix lint-,$(CHECK_BUILDS)) \
+  $(addprefix elab-,$(CHECK_BUILDS))
 
 help:
 	@echo "make lint     Verilator -Wall and slang on every build"
 	@echo "make elab     Yosys elaboration, no latch, loop, undriven or multiply driven net"
-	@echo "make test     unit and top-level tests (dv/run_tests.sh)"
+	@echo "make test     unit and top-level tests (dv/run_tests.sh), COVERAGE=1 to collect coverage"
+	@echo "make coverage make test COVERAGE=1, then the coverage report"
 	@echo "make mutants  one-line RTL faults, each against its own test"
 	@echo "make formal   SymbiYosys proofs at the proof build"
 	@echo "make synth    OpenROAD flow synthesis and slow-corner timing of the block,"
 	@echo "              or of one unit with UNIT=module (NUM_CORES, default 2)"
-	@echo "make pnr      reduced-size layout through routing, gate-level checks (NUM_CORES)"
+	@echo "make pnr      reduced-size layout of the block through routing, gate-level checks,"
+	@echo "              or of one unit at default size with UNIT=module (NUM_CORES)"
 	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS)"
 	@echo "make elab-B   elaborate one build"
 
@@ -45,9 +48,10 @@ lint: $(addprefix lint-,$(CHECK_BUILDS))
 
 $(addprefix lint-,$(CHECK_BUILDS)): lint-%:
 	@echo "lint $*: verilator"
-	@$(VERILATOR_LINT) $(BUILD_$*)
-	@echo "lint $*: slang"
-	@$(SLANG_LINT) $(BUILD_$*)
+	@start=$$SECONDS; $(VERILATOR_LINT) $(BUILD_$*); \
+	echo "lint $*: slang"; \
+	$(SLANG_LINT) $(BUILD_$*); \
+	echo "lint $*: clean in $$((SECONDS - start)) s"
 
 elab: $(addprefix elab-,$(CHECK_BUILDS))
 	@echo "elab: all builds clean"
@@ -55,7 +59,7 @@ elab: $(addprefix elab-,$(CHECK_BUILDS))
 $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 	@mkdir -p $(ELAB_DIR)
 	@echo "elab $*: yosys"
-	@TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/$*.log -p " \
+	@start=$$SECONDS; TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/$*.log -p " \
 	  read_slang --std 1364-2005 --unroll-limit=$(UNROLL_LIMIT) -Irtl -f rtl/pyr.f --top pyr_top \
 	    $(call yosys_options,$*); \
 	  hierarchy -check -top pyr_top; \
@@ -64,10 +68,26 @@ $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
 	  flatten; \
 	  opt_clean; \
-	  check -assert"
+	  check -assert"; \
+	echo "elab $*: clean in $$((SECONDS - start)) s"
+
+# Tests run with the jobs of this make when it has -j, and two at a time
+# otherwise. COVERAGE=1 builds the models of COVERAGE_BUILDS with line, branch
+# and user coverage.
+TEST_OUT := build/tests
+COVERAGE ?= 0
 
 test:
-	bash dv/run_tests.sh
+	+bash dv/run_tests.sh --out $(TEST_OUT) $(if $(filter 1,$(COVERAGE)),--coverage)
+
+# Coverage of the top-level test runs, merged over every build
+coverage:
+	+@status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=$$?; \
+	  $(MAKE) --no-print-directory coverage-report && exit $$status
+
+coverage-report:
+	python3 dv/coverage/report.py --builds "$(COVERAGE_BUILDS)" --out $(TEST_OUT)/coverage-report \
+	  $(TEST_OUT)/coverage/*.dat
 
 # Deliberate one-line RTL faults, each run against its own test
 MUTANT_JOBS ?= 2
@@ -89,7 +109,8 @@ NUM_CORES ?= 2
 synth:
 	NUM_CORES=$(NUM_CORES) bash syn/synth.sh $(UNIT)
 
-# Reduced-size layout on ASAP7 through routing, with gate-level checks
+# Layout on ASAP7 through routing, of the reduced block with gate-level checks
+# or of one unit
 .PHONY: pnr
 pnr:
-	NUM_CORES=$(NUM_CORES) bash syn/pnr.sh
+	NUM_CORES=$(NUM_CORES) bash syn/pnr.sh $(UNIT)

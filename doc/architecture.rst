@@ -107,8 +107,8 @@ k of bank b. Widths are the names of ``pyr_defs.vh``.
 
 Issue group (``pyr_sched`` to ``pyr_arb``, ``pyr_repair``, ``pyr_byp``)
    The issue-group register, valid in the arbitration cycle. A micro-op that
-   the flush of its select cycle removes is still in it, and ``pyr_repair``
-   drops it with ``ar_flush``.
+   the flush of its select cycle removes is still in it, ``pyr_sched`` marks
+   it in ``ar_dropped``, and ``pyr_repair`` drops it with ``ar_flush``.
 
    .. list-table::
       :header-rows: 1
@@ -143,6 +143,10 @@ Issue group (``pyr_sched`` to ``pyr_arb``, ``pyr_repair``, ``pyr_byp``)
       * - ``ar_older``
         - W*W
         - bit ``i*W+j``: the micro-op of port i is older than that of port j
+      * - ``ar_dropped``
+        - W
+        - the micro-op was removed by the flush of its select cycle (to
+          ``pyr_repair`` only)
 
 Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
    Registers of the read stage, valid in the read cycle. A two-beat read is
@@ -183,7 +187,11 @@ Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
         - the operand slot takes a bank read port this cycle, and which
 
 Repair (``pyr_repair`` to the others)
-   Computed in the cycle they apply, from registered inputs.
+   Computed in the cycle they apply. Only ``ar_flush`` and ``rd_flush`` look
+   at the flush of this cycle. The other signals come from registered state
+   through a few gates and ignore that flush, so a micro-op it removes can
+   also be killed or passed in the same cycle. The flush then wins in every
+   unit.
 
    .. list-table::
       :header-rows: 1
@@ -191,18 +199,22 @@ Repair (``pyr_repair`` to the others)
       * - Signal
         - Width
         - Meaning
-      * - ``ar_kill``, ``ar_flush``
+      * - ``ar_kill``
         - W
-        - the arbitration-stage micro-op is killed (following group or miss)
-          or removed by the flush of this cycle or of its select cycle; a
-          removed one is never also killed
+        - the arbitration-stage micro-op is killed (following group or miss),
+          or was removed by the flush of its select cycle
+      * - ``ar_flush``
+        - W
+        - the arbitration-stage micro-op is removed by the flush of this cycle
+          or of its select cycle
       * - ``rd_kill``, ``rd_flush``
         - W
-        - the same for the read stage (conflict or miss)
+        - the same for the read stage (conflict or miss, and this cycle's
+          flush)
       * - ``rd_pass``
         - W
         - the read-stage micro-op leaves for its issue port; its entry is
-          released
+          released, even when ``rd_flush`` is also set
       * - ``wake_withdraw``
         - W*WAKE_AGES
         - bit ``p*WAKE_AGES + a - 1``: clear every source, and every recent
@@ -242,12 +254,11 @@ Bypass (``pyr_byp`` to the others)
 
 Other signals
    ``fill_claim_valid``, ``fill_claim_thread``, ``fill_claim_rob``,
-   ``fill_claim_tag`` and ``fill_claim_data`` pass a claimed fill from
-   ``pyr_arb`` to the delay line in ``pyr_byp``, in the claim cycle. The fill
-   is written ``FILL_OFFSET`` cycles later. ``fill_claim_dest_valid`` comes
-   with it from a copy of the fill buffer in ``pyr_top``, which takes the same
-   inputs as the one in ``pyr_arb`` and keeps the fill's destination valid bit
-   as its only data. A fill without a destination is neither broadcast, nor a
+   ``fill_claim_tag``, ``fill_claim_data`` and ``fill_claim_dest_valid`` pass
+   a claimed fill from ``pyr_arb`` to the delay line in ``pyr_byp``, in the
+   claim cycle. The fill is written ``FILL_OFFSET`` cycles later. The fill
+   buffer keeps each fill's destination valid bit with its data. A fill
+   without a destination is neither broadcast, nor a
    bypass producer, nor written, and still completes. ``guard_fill_pause`` from
    ``pyr_sched`` stops fill claims. ``slot_data`` (OPERANDS*DATA_BITS) carries
    the crossbar output from ``pyr_prf`` to ``pyr_byp`` in the read cycle.
@@ -266,7 +277,32 @@ as to the queue.
 
 A load's speculation slot is its load port and the broadcast cycle modulo
 ``SPEC_DEPTH``. The resolution is applied three cycles after the broadcast, so
-the slot is free again before the next load of that port can take it.
+the slot is free again before the next load of that port can take it. It is
+sampled a cycle earlier and applied from a register. A resolution of a load
+that the flush of the applying cycle removes still applies, because every
+micro-op it touches is removed by the same flush.
+
+Flushes in arbitration
+----------------------
+
+A micro-op of a flushed thread can meet the flush in arbitration in two ways.
+One selected in the flush cycle enters the issue-group register and is dropped
+in the next cycle. ``pyr_sched`` compares the issue group with its registered
+copy of the flush, which it also uses for its pending broadcasts, and passes
+the result to ``pyr_repair`` as ``ar_dropped``. This is the block's only
+compare against the registered flush, and both operands are registers of
+``pyr_sched``, so it starts at the clock edge. ``pyr_repair`` sets both
+``ar_flush`` and ``ar_kill`` for a dropped micro-op, so it takes no read port
+or write slot and causes no kill. One that is already in arbitration when the
+flush arrives is removed in that cycle, but it still counts in that cycle's
+read port and write slot ranking, which keeps the flush compare off the
+ranking paths. Its write claim is not kept and it never enters the read stage.
+
+A micro-op in its last read cycle can pass (``rd_pass``) in the cycle a flush
+removes it, because ``rd_pass`` ignores that flush. ``pyr_iq`` frees the entry
+once and counts it as a release only. The flushed entries whose release is
+made in the same cycle are left out of the flushed counts of the queue, the
+thread and the port, so the late flush compare stays off the release counts.
 
 Select cycle
 ------------
