@@ -6,29 +6,46 @@ cd "$(dirname "$0")/.."
 
 out=build/formal/faults
 
-# Each fault renames one unit in a copy of the RTL and wraps it in a module of
-# the old name that changes one connection. Fields: name, unit, task, the
-# property expected to fail, and the connection the wrapper makes in place of
-# the plain one.
+# Each fault changes one line of one unit in a copy of the RTL. With --copy
+# DIR the script writes the copy of the fault named to DIR and stops, which
+# check_twins.sh uses to fire a twin in simulation. A wrap fault
+# renames the unit and wraps it in a module of the old name that makes one
+# connection in place of the plain one. An edit fault replaces one line of
+# the unit. Each is run as a bounded check from reset to the depth given.
+# Fields: name, kind, unit, task, depth, the property expected to fail, then
+# the connection, or the line and its replacement split by a bar.
 faults=(
-  "bank_busy_lost pyr_arb_read read read_slot_row .bank_busy('0)"
-  "hold_lost pyr_byp write write_bank_limit .rd_hold('0)"
-  "flush_lost pyr_byp cmpl cmpl_live .s_flush_valid(1'b0)"
-  "result_lost pyr_byp cmpl cmpl_in_time .s_result_valid(s_result_valid&~ISSUE_WIDTH'(1))"
-  "read_conflict_stuck pyr_repair guard guard_span .rd_conflict_read(rd_valid)"
+  "bank_busy_lost wrap pyr_arb_read read 10 read_slot_row .bank_busy('0)"
+  "bank_swapped wrap pyr_arb_read read 10 read_slot_bank .src0_tag(src0_tag^{ISSUE_WIDTH{\$clog2(PREGS)'(1)}})"
+  "hold_lost wrap pyr_byp write 12 write_bank_limit .rd_hold('0)"
+  "flush_lost wrap pyr_byp cmpl 12 cmpl_live .s_flush_valid(1'b0)"
+  "result_lost wrap pyr_byp cmpl 12 cmpl_in_time .s_result_valid(s_result_valid&~ISSUE_WIDTH'(1))"
+  "kill_lost wrap pyr_byp kill 12 kill_write_direct .rd_pass(rd_valid&rd_last&~rd_flush)"
+  "hold_forced wrap pyr_byp kill 12 kill_write_held .rd_hold(rd_valid)"
+  "thread_lost wrap pyr_sched_age guard 12 guard_oldest_once .disp_thread('0)"
+  "pass_kept wrap pyr_iq guard 12 guard_leave_gone .rd_pass('0)"
+  "read_conflict_stuck wrap pyr_repair guard 24 guard_span_exact .rd_conflict_read(rd_valid)"
+  "busy_lost edit pyr_sched cmpl 12 result_once = busy_reg[p*BUSY_BITS+:BUSY_BITS] & ~returned;|= {BUSY_BITS{1'b0}};"
+  "kill_spread edit pyr_sched guard 12 guard_kill_apart (ar_entry_reg[p*ENTRY_BITS+:ENTRY_BITS] == ENTRY);|1'b1;"
+  "wait_stuck edit pyr_sched_guard progress 60 progress_bound wait_reg[t*WAIT_BITS+:WAIT_BITS] + 1'b1;|wait_reg[t*WAIT_BITS+:WAIT_BITS];"
 )
 
-only=${1:-}
+copy_to=""
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --out) out=$2; shift 2 ;;
+    --copy) copy_to=$2; shift 2 ;;
+    -*) echo "usage: formal/run_faults.sh [--out DIR] [--copy DIR] [FAULT ...]" >&2; exit 2 ;;
+    *) break ;;
+  esac
+done
+only=" ${*:-} "
 passed=0
 failed=0
 
 # Write a copy of the RTL with one unit wrapped
-make_copy() {
-  local dir=$1 unit=$2 connection=$3 file
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp rtl/*.v rtl/*.vh rtl/pyr.f "$dir/"
-  file=$dir/$unit.v
+wrap_unit() {
+  local dir=$1 unit=$2 connection=$3 file=$1/$2.v
   {
     # Wrapper: the unit's own header, then the renamed unit
     sed -n '1,/^);/p' "rtl/$unit.v" | sed '1d'
@@ -50,13 +67,48 @@ make_copy() {
   mv "$file.new" "$file"
 }
 
+# Write a copy of the RTL with one line of a unit replaced, and fail if the
+# line is not there exactly once
+edit_unit() {
+  local dir=$1 unit=$2 change=$3 file=$1/$2.v line replacement count
+  line=${change%%|*}
+  replacement=${change#*|}
+  count=$(grep -cF -- "$line" "$file")
+  if [ "$count" -ne 1 ]; then
+    echo "  the line '$line' occurs $count times in $unit.v"
+    return 1
+  fi
+  awk -v line="$line" -v replacement="$replacement" '{
+    at = index($0, line)
+    if (at > 0) $0 = substr($0, 1, at - 1) replacement substr($0, at + length(line))
+    print
+  }' "$file" > "$file.new" && mv "$file.new" "$file"
+}
+
 for fault in "${faults[@]}"; do
-  read -r name unit task property connection <<< "$fault"
-  if [ -n "$only" ] && [ "$only" != "$name" ]; then continue; fi
-  echo "fault $name: $unit gets $connection, expected to fail $property in task $task"
-  make_copy "$out/$name/rtl" "$unit" "$connection"
-  bash formal/run_formal.sh --out "$out/$name" --rtl "$out/$name/rtl" --tasks "$task" \
-    --expect-fail 2>&1 | tee "$out/$name/run.log" | sed "s/^/  /"
+  read -r name kind unit task depth property change <<< "$fault"
+  if [ "$only" != "  " ] && [[ "$only" != *" $name "* ]]; then continue; fi
+  echo "fault $name: $kind $unit ($change), expected to fail $property in task $task"
+  dir=${copy_to:-$out/$name/rtl}
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp rtl/*.v rtl/*.vh rtl/pyr.f "$dir/"
+  if [ "$kind" = wrap ]; then
+    wrap_unit "$dir" "$unit" "$change"
+  elif ! edit_unit "$dir" "$unit" "$change"; then
+    failed=$((failed + 1))
+    echo "FAIL  fault $name could not be applied"
+    continue
+  fi
+
+  # Stop at the copy when another script runs it
+  if [ -n "$copy_to" ]; then
+    passed=$((passed + 1))
+    echo "PASS  fault $name written to $dir"
+    continue
+  fi
+  bash formal/run_formal.sh --out "$out/$name" --rtl "$dir" --tasks "$task" \
+    --expect-fail --fault-depth "$depth" 2>&1 | tee "$out/$name/run.log" | sed "s/^/  /"
   code=$?
   if [ $code -eq 0 ] && grep -q "failing:.*\b$property\b" "$out/$name/run.log"; then
     passed=$((passed + 1))
