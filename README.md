@@ -273,7 +273,7 @@ its reason.
   killed by `guard_unsettled_source default rowan`.
 - `make coverage` fails after the repair and arbitration changes of this
   release, because no test kills a load for its write slot any more
-  (`kill_cg` bin `write_x_load`, hit in earlier runs by the random tests on
+  (`kill_cg` bin `write_x_load`, hit in earlier runs by the tests on
   t1b4). Lines (98.9%) and branches (98.5%) stay above their limits, and the
   other 50 cover points are hit. Whether the arbitration can still kill a load
   for its write slot has not been checked, so neither a directed case nor an
