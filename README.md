@@ -290,7 +290,8 @@ its reason.
   formal and mutants were not timed on this release. Verilator
   itself spends 487 processor seconds on the seven top-level models (120 on
   the default build with coverage), and a model's C++ compile without the
-  cache takes longer still (320 processor seconds for t1b4 with coverage).
+  cache takes longer still (the whole build of the default model with
+  coverage took 862 processor seconds and t1b4 324, with almost nothing cached).
   From the processor seconds, two cores would need about an hour for the whole
   run. This is an estimate, not a measurement.
 - `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
