@@ -73,13 +73,14 @@ if ! command -v verilator > /dev/null; then
   exit 1
 fi
 
-# Sources as the test runner builds them, checkers and binds included
+# Sources as the test runner builds them, checkers, cover points and binds
+# included
 sources=(-f rtl/pyr.f dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/tb/pyr_tb_top.sv)
-for file in dv/checkers/*.vlt; do
-  sources+=("$file")
+for file in dv/checkers/*.vlt dv/coverage/*.vlt; do
+  [ -f "$file" ] && sources+=("$file")
 done
-for file in dv/checkers/*.sv; do
-  [ "$file" = dv/checkers/pyr_binds.sv ] || sources+=("$file")
+for file in dv/checkers/*.sv dv/coverage/*.sv; do
+  [ -f "$file" ] && [ "$file" != dv/checkers/pyr_binds.sv ] && sources+=("$file")
 done
 sources+=(dv/checkers/pyr_binds.sv)
 
