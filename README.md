@@ -265,8 +265,8 @@ its reason.
   scheduler, reached global routing at -1.34 ps of setup slack and was
   stopped in detailed routing. No hold slack, DRC count or gate-level result
   exists for it.
-- `make mutants` has not been run on this release. The formal proofs hold at
-  the proof build only, and they check control, never data values.
+- The formal proofs hold at the proof build only, and they check control,
+  never data values.
 - The mutant table still holds lines of the earlier scheduler, so rows whose
   lines are gone (m08 among them) have not been marked removed and replaced by
   new draws yet. On the earlier scheduler, m08 survived its listed test and was
