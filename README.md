@@ -230,7 +230,7 @@ write port is granted twice in a cycle, each micro-op completes once and in
 time or is flushed, no killed micro-op writes, the progress guard facts, and
 the progress bound, which is 47 cycles at the proof build. The seventh covers
 events to show that the runs are not empty. In the last `make formal` run, at
-commit 3093f20, all seven passed in 851 s on a loaded machine. Every property
+commit 795284b, all seven passed in 893 s on a loaded machine. Every property
 also runs as a concurrent assertion in the bound checkers of every
 `make test` build, and `formal/check_twins.sh` checks that they are there and
 fires one of them on a faulty copy of the RTL. `formal/run_faults.sh` shows
