@@ -69,8 +69,8 @@ $(addprefix elab-,$(CHECK_BUILDS)): elab-%:
 test:
 	bash dv/run_tests.sh
 
-# Deliberate one-line RTL faults, each run against its own test
-MUTANT_JOBS ?= 2
+# Deliberate one-line RTL faults, each run against its own test, side by side
+MUTANT_JOBS ?= $(shell nproc)
 
 .PHONY: mutants
 mutants:

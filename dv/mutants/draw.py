@@ -2,87 +2,35 @@
 """RTL mutant draw"""
 
 import argparse
+import collections
 import os
 import re
 import subprocess
-import sys
 import tempfile
 
 TABLE = "dv/mutants/mutants.tsv"
-COLUMNS = ["id", "pool", "file", "line", "operator", "old", "new", "test"]
-RANDOM_SOURCE = "doc/interface.rst"
-DEFAULT_TEST = "random t2b8 dune"
-RESET_TEST = "reset_traffic t1b4 kestrel"
+PER_POOL, PER_UNIT = 15, 5
 
-# Units and their files
-UNITS = {
-    "pyr_iq": "iq",
-    "pyr_sched": "sched",
-    "pyr_sched_age": "sched",
-    "pyr_sched_bcast": "sched",
-    "pyr_sched_guard": "sched",
-    "pyr_arb": "arb",
-    "pyr_arb_read": "arb",
-    "pyr_arb_write": "arb",
-    "pyr_arb_fill": "arb",
-    "pyr_repair": "repair",
-    "pyr_prf": "prf",
-    "pyr_bank_ram": "prf",
-    "pyr_byp": "byp",
-    "pyr_byp_port": "byp",
-    "pyr_byp_fill": "byp",
-    "pyr_byp_operand": "byp",
-    "pyr_flush": "flush",
-    "pyr_top": "top",
-}
-
-# Name parts that mark an assignment as control logic, matched as prefixes
-CONTROL_STEMS = (
-    "valid", "ready", "kill", "flush", "pass", "grant", "claim", "hold",
-    "count", "state", "select", "request", "enable", "wake", "withdraw",
-    "cancel", "miss", "guard", "active", "pend", "release", "free", "busy",
-    "older", "oldest", "match", "last", "pause", "conflict", "live", "lost",
-    "wait", "settled", "effective", "demand", "rival", "removed", "drain",
-    "watch", "onehot", "keep",
-)
+# Words of an assigned name that put its line in the control pool, as prefixes
+CONTROL_STEMS = tuple("valid ready kill flush pass grant claim hold count state select request "
+                      "enable wake withdraw cancel miss guard active pend release free busy older "
+                      "oldest match last pause conflict live lost wait settled effective demand "
+                      "rival removed drain watch onehot keep".split())
 CONTROL_WORDS = {"en", "sel", "req", "hit", "win"}
+KEYWORDS = {"assign", "begin", "case", "casez", "default", "else", "end", "if"}
+NAME = r"(?<![\w'$`])([A-Za-z_][\w$]*)(\s*\()?"
 
-# Files left out of the draw: pyr_top holds wiring and elaboration checks only
-EXCLUDED = {"rtl/pyr_top.v"}
-
-KEYWORDS = {
-    "always", "assign", "begin", "case", "casez", "default", "else", "end",
-    "endcase", "endfunction", "endgenerate", "endmodule", "for", "function",
-    "generate", "genvar", "if", "initial", "inout", "input", "integer",
-    "localparam", "module", "negedge", "or", "output", "parameter", "posedge",
-    "reg", "signed", "wire",
-}
-
-DECLARATIONS = {
-    "input", "output", "inout", "wire", "reg", "integer", "genvar",
-    "localparam", "parameter",
-}
-
-# Fault operators, tried in this order on the logic part of a line
+# Fault operators, the first that applies wins
 OPERATORS = [
-    ("&& to ||", r"&&", "||"),
-    ("|| to &&", r"\|\|", "&&"),
-    ("& to |", r"(?<![&~])&(?!&)", "|"),
-    ("| to &", r"(?<![|~])\|(?!\|)", "&"),
-    ("== to !=", r"(?<![=!<>])==(?!=)", "!="),
-    ("!= to ==", r"!=(?!=)", "=="),
-    ("< to <=", r"(?<!<)<(?![<=])", "<="),
-    ("<= to <", r"(?<!<)<=", "<"),
-    ("> to >=", r"(?<![>-])>(?![>=])", ">="),
-    (">= to >", r"(?<!>)>=", ">"),
-    ("+ 1 to - 1", r"\+(?= ?1(?![\d']))", "-"),
-    ("- 1 to + 1", r"-(?= ?1(?![\d']))", "+"),
-    ("~ removed", r"~(?![&|^])", ""),
-    ("! removed", r"!(?!=)", ""),
-    ("1'b1 to 1'b0", r"1'b1", "1'b0"),
-    ("1'b0 to 1'b1", r"1'b0", "1'b1"),
-    ("index + 1", r"\[([^\[\]:]+?)( \+:[^\[\]]*)?\]", None),
-]
+    ("&& to ||", r"&&", "||"), ("|| to &&", r"\|\|", "&&"),
+    ("& to |", r"(?<![&~])&(?!&)", "|"), ("| to &", r"(?<![|~])\|(?!\|)", "&"),
+    ("== to !=", r"(?<![=!<>])==(?!=)", "!="), ("!= to ==", r"!=(?!=)", "=="),
+    ("< to <=", r"(?<!<)<(?![<=])", "<="), ("<= to <", r"(?<!<)<=", "<"),
+    ("> to >=", r"(?<![>-])>(?![>=])", ">="), (">= to >", r"(?<!>)>=", ">"),
+    ("+ 1 to - 1", r"\+(?= ?1(?![\d']))", "-"), ("- 1 to + 1", r"-(?= ?1(?![\d']))", "+"),
+    ("~ removed", r"~(?![&|^])", ""), ("! removed", r"!(?!=)", ""),
+    ("1'b1 to 1'b0", r"1'b1", "1'b0"), ("1'b0 to 1'b1", r"1'b0", "1'b1"),
+    ("index + 1", r"\[([^\[\]:]+?)( \+:[^\[\]]*)?\]", None)]
 
 
 def git(*arguments):
@@ -90,383 +38,162 @@ def git(*arguments):
                           text=True).stdout
 
 
-def strip_comments(text):
-    """Blank out comments and keep every column in place"""
-    out = []
-    in_block = False
-    for line in text.split("\n"):
-        chars = list(line)
-        i = 0
-        while i < len(chars):
-            if in_block:
-                if line.startswith("*/", i):
-                    chars[i] = chars[i + 1] = " "
-                    in_block = False
-                    i += 2
-                    continue
-                chars[i] = " "
-            elif line.startswith("//", i):
-                for j in range(i, len(chars)):
-                    chars[j] = " "
-                break
-            elif line.startswith("/*", i):
-                chars[i] = chars[i + 1] = " "
-                in_block = True
-                i += 2
-                continue
-            i += 1
-        out.append("".join(chars))
-    return out
-
-
-def depth_change(text):
+def depth(text):
     return text.count("(") - text.count(")")
 
 
-def closing_paren(text, start):
-    """Column of the parenthesis that closes the one at start, or None"""
-    depth = 0
-    for i in range(start, len(text)):
-        if text[i] == "(":
-            depth += 1
-        elif text[i] == ")":
-            depth -= 1
-            if depth == 0:
-                return i
-    return None
-
-
-def names_of(text):
-    return re.findall(r"(?<![\w'$`])[A-Za-z_][\w$]*", text)
-
-
-def has_signal(region, locals_):
-    for match in re.finditer(r"(?<![\w'$`])([a-z_][\w$]*)(\s*\()?", region):
-        name, call = match.group(1), match.group(2)
-        if call or name in KEYWORDS or name in locals_:
-            continue
-        return True
-    return False
-
-
-def is_control(target):
-    for name in names_of(target):
-        for word in name.lower().split("_"):
-            if word in CONTROL_WORDS or word.startswith(CONTROL_STEMS):
-                return True
-    return False
-
-
-class Candidate:
-    def __init__(self, path, number, text, start, end, pool, reset):
-        self.path = path
-        self.reset = reset
-        self.number = number
-        self.text = text
-        self.start = start
-        self.end = end
-        self.pool = pool
-
-
-def scan_file(path, text):
-    """Logic lines of one file, with the columns that hold logic"""
-    raw = text.split("\n")
-    code = strip_comments(text)
-    locals_ = set()
-    for line in code:
-        match = re.match(r"\s*(genvar|integer)\b(.*);", line)
-        if match:
-            for name in match.group(2).split(","):
-                locals_.add(name.strip().split("=")[0].strip())
-
-    found = []
-    skip_depth = None
-    statement = None
+def scan(text):
+    """Yield number, line, logic columns, pool and reset flag of every logic line"""
+    blank = lambda match: re.sub(r"[^\n]", " ", match.group(0))
+    code = [re.sub(r"//.*", blank, line)
+            for line in re.sub(r"/\*.*?\*/", blank, text, flags=re.S).split("\n")]
+    locals_ = {name.split("=")[0].strip() for line in code
+               for match in [re.match(r"\s*(genvar|integer)\b(.*);", line)] if match
+               for name in match.group(2).split(",")}
+    statement = reset = None
     blocks = 0
-    reset_depth = None
-
-    def add(index, start, end, pool, whole=False):
-        region = code[index][start:end]
-        context = code[index] if whole else region
-        # Reset values of data registers are unspecified, so a change there is no fault
-        if pool == "data" and reset_depth is not None:
-            return
-        if region.strip() and has_signal(context, locals_):
-            found.append(Candidate(path, index + 1, raw[index], start, end, pool,
-                                   reset_depth is not None))
-
     for index, line in enumerate(code):
-        stripped = line.strip()
-        if not stripped:
-            continue
-        indent = len(line) - len(line.lstrip())
+        stripped, found = line.strip(), None
 
-        # Track begin and end, and the reset branch of a clocked block
+        # Follow the reset branch of a clocked block
         for token in re.findall(r"\b(begin|end)\b", line):
-            if token == "begin":
-                blocks += 1
-            else:
-                blocks -= 1
-                if reset_depth is not None and blocks <= reset_depth:
-                    reset_depth = None
+            blocks += 1 if token == "begin" else -1
+            if token == "end" and reset is not None and blocks <= reset:
+                reset = None
         if re.search(r"\bif\s*\(\s*rst\s*\)\s*begin\b", line):
-            reset_depth = blocks - 1
+            reset = blocks - 1
 
-        # Finish a skipped construct
-        if skip_depth is not None:
-            skip_depth += depth_change(line)
-            if skip_depth <= 0 and stripped.endswith(";"):
-                skip_depth = None
-            continue
-
-        # Continue a statement
-        if statement is not None:
-            kind, pool, depth = statement
-            add(index, indent, len(line), pool)
-            depth += depth_change(line)
-            if kind == "assign" and depth <= 0 and ";" in stripped:
-                statement = None
-            elif kind == "condition" and depth <= 0:
-                statement = None
-            else:
-                statement = (kind, pool, depth)
-            continue
-
-        word = re.match(r"[`$]?\w+", stripped)
-        word = word.group(0) if word else ""
-
-        # Skip headers, declarations and instances
-        if word == "module" or word in DECLARATIONS:
-            if not (depth_change(line) <= 0 and stripped.endswith(";")):
-                skip_depth = depth_change(line)
-            continue
-        if word in ("function", "for", "always", "generate", "endgenerate",
-                    "begin", "end", "endcase", "endmodule", "endfunction",
-                    "`include", "`define", "`ifdef", "`ifndef", "`else",
-                    "`endif"):
-            if word == "end" and re.search(r"\belse\s+if\b", stripped):
-                pass
-            else:
-                continue
-        if re.match(r"\w+\s*(#\s*\(|\w+\s*\()", stripped) and word not in KEYWORDS:
-            if not (depth_change(line) <= 0 and stripped.endswith(";")):
-                skip_depth = depth_change(line)
-            continue
-
-        # Conditions and case selectors
+        # Take the rest of a statement, a condition or an assignment after an optional label
+        word = (re.match(r"[`$]?\w+", stripped) or [""])[0]
         condition = re.search(r"\b(if|case|casez)\s*\(", line)
-        if condition and word in ("if", "else", "end", "case", "casez"):
-            open_column = line.index("(", condition.start())
-            close_column = closing_paren(line, open_column)
-            if close_column is None:
-                add(index, open_column, len(line), "control")
-                statement = ("condition", "control", depth_change(line[open_column:]))
-            else:
-                add(index, open_column, close_column + 1, "control")
-            continue
-
-        # Assignments, with an optional case label in front
-        body = line
-        offset = 0
         label = re.match(r"\s*([\w']+(\s*,\s*[\w']+)*)\s*:(?!\s*begin)", line)
-        if label and word not in ("assign",):
-            offset = label.end()
-            body = line[offset:]
-        assignment = re.match(
-            r"\s*(assign\s+)?(?P<lhs>[\w.$]+(\s*\[([^\[\]]|\[[^\[\]]*\])*\])*|\{[^}]*\})"
-            r"\s*(<=|=)(?!=)",
-            body)
-        if assignment:
-            pool = "control" if is_control(assignment.group("lhs")) else "data"
+        offset = label.end() if label and word != "assign" else 0
+        assignment = re.match(r"\s*(assign\s+)?(?P<lhs>[\w.$]+(\s*\[([^\[\]]|\[[^\[\]]*\])*\])*"
+                              r"|\{[^}]*\})\s*(<=|=)(?!=)", line[offset:])
+        if statement and stripped:
+            kind, pool, level = statement
+            found = (len(line) - len(line.lstrip()), len(line), pool, False)
+            level += depth(line)
+            done = level <= 0 and (kind == "condition" or ";" in stripped)
+            statement = None if done else (kind, pool, level)
+        elif condition and word in ("if", "else", "end", "case", "casez"):
+            start = line.index("(", condition.start())
+            ends = [i + 1 for i in range(start, len(line)) if depth(line[start:i + 1]) == 0]
+            found = (start, ends[0] if ends else len(line), "control", False)
+            statement = None if ends else ("condition", "control", depth(line[start:]))
+        elif assignment:
+            words = [part.lower() for name, _ in re.findall(NAME, assignment["lhs"])
+                     for part in name.split("_")]
+            control = any(part in CONTROL_WORDS or part.startswith(CONTROL_STEMS) for part in words)
             start = offset + assignment.end()
-            add(index, start, len(line), pool, whole=True)
-            if ";" not in line[start:] or depth_change(line[start:]) > 0:
-                statement = ("assign", pool, depth_change(line[start:]))
-            continue
+            found = (start, len(line), "control" if control else "data", True)
+            if ";" not in line[start:] or depth(line[start:]) > 0:
+                statement = ("assign", found[2], depth(line[start:]))
 
-    return found
+        # Keep lines that read a signal, and leave out reset values of data
+        if found:
+            start, end, pool, whole = found
+            names = re.findall(NAME, line if whole else line[start:end])
+            if (pool == "control" or reset is None) and line[start:end].strip() and any(
+                    name[0].islower() or name[0] == "_" for name, call in names
+                    if not call and name not in KEYWORDS | locals_):
+                yield index + 1, text.split("\n")[index], start, end, pool, reset is not None
 
 
-def in_range(text, column):
-    """True inside a range such as [N-1:0], where a change alters a width"""
-    depth = 0
+def opening(text, column, left, right):
+    level = 0
     for i in range(column - 1, -1, -1):
-        if text[i] == "]":
-            depth += 1
-        elif text[i] == "[":
-            if depth == 0:
-                close = text.find("]", column)
-                inside = text[i + 1:close if close >= 0 else len(text)]
-                return re.search(r"(?<![+-]):", inside) is not None
-            depth -= 1
-    return False
-
-
-def in_replication_count(text, column):
-    """True inside the count of a replication such as {(N - 1) {1'b0}}"""
-    depth = 0
-    for i in range(column - 1, -1, -1):
-        if text[i] == ")":
-            depth += 1
-        elif text[i] == "(":
-            if depth == 0:
-                return text[:i].rstrip().endswith("{")
-            depth -= 1
-    return False
-
-
-def applies(name, region, match):
-    # Leave widths alone, so that a mutant still builds
-    if name in ("+ 1 to - 1", "- 1 to + 1"):
-        return not (in_replication_count(region, match.start())
-                    or in_range(region, match.start()))
-
-    # Shift only indices that depend on a variable
-    if name == "index + 1":
-        return re.search(r"[a-z]", match.group(1)) is not None
-    return True
-
-
-def mutate(candidate):
-    """First operator of the list that applies, with the new line"""
-    line = candidate.text
-    region = line[candidate.start:candidate.end]
-    for name, pattern, replacement in OPERATORS:
-        match = next((found for found in re.finditer(pattern, region)
-                      if applies(name, region, found)), None)
-        if not match:
-            continue
-        if replacement is None:
-            new_region = (region[:match.start()] + "[" + match.group(1) + " + 1'b1"
-                          + (match.group(2) or "") + "]" + region[match.end():])
-        else:
-            new_region = region[:match.start()] + replacement + region[match.end():]
-        new_line = line[:candidate.start] + new_region + line[candidate.end:]
-        if new_line != line:
-            return name, new_line
+        level += (text[i] == right) - (text[i] == left)
+        if level < 0:
+            return i
     return None
 
 
-def read_table():
-    """Rows of the table, with the removed ones kept as comments"""
-    rows = []
-    if not os.path.exists(TABLE):
-        return rows
-    with open(TABLE) as handle:
-        for line in handle:
-            if line.startswith("# removed\t"):
-                line = line[len("# removed\t"):]
-            elif line.startswith("#") or not line.strip():
-                continue
-            fields = line.rstrip("\n").split("\t")
-            if fields[0] == "id":
-                continue
-            rows.append(dict(zip(COLUMNS, fields)))
-    return rows
+def mutate(line, start, end):
+    """First operator that applies, at its first place in the logic columns"""
+    region = line[start:end]
+    for name, pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, region):
+            # Leave widths and replication counts alone, so that the mutant builds
+            if name in ("+ 1 to - 1", "- 1 to + 1"):
+                paren = opening(region, match.start(), "(", ")")
+                square = opening(region, match.start(), "[", "]")
+                close = region.find("]", match.start())
+                if (paren is not None and region[:paren].rstrip().endswith("{")) or (
+                        square is not None and re.search(
+                            r"(?<![+-]):", region[square + 1:close if close >= 0 else None])):
+                    continue
+
+            # Shift only indices that depend on a variable
+            if name == "index + 1":
+                if not re.search(r"[a-z]", match.group(1)):
+                    continue
+                replacement = f"[{match.group(1)} + 1'b1{match.group(2) or ''}]"
+            new = line[:start] + region[:match.start()] + replacement + region[match.end():]
+            if new + line[end:] != line:
+                return name, (new + line[end:]).strip()
+            break
+    return None
 
 
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants")
     parser.add_argument("--rev", default="HEAD", help="commit to draw from")
-    parser.add_argument("--count", type=int, default=15, help="lines per pool")
-    parser.add_argument("--cap", type=int, default=5,
-                        help="lines per unit and pool at most")
-    parser.add_argument("--list", action="store_true",
-                        help="print every candidate line and stop")
-    parser.add_argument("--write", action="store_true",
-                        help="append the draw to the table")
+    parser.add_argument("--list", action="store_true", help="print every candidate line")
+    parser.add_argument("--write", action="store_true", help="append the draw to the table")
     options = parser.parse_args()
-
     os.chdir(git("rev-parse", "--show-toplevel").strip())
     commit = git("rev-parse", options.rev).strip()
-    print(f"draw: commit {commit}")
 
-    # Collect candidate lines
-    files = sorted(path for path in git("ls-tree", "--name-only", commit, "rtl/").split()
-                   if path.endswith(".v"))
+    # Collect the candidates of each pool
     pools = {"control": [], "data": []}
-    for path in files:
-        if path in EXCLUDED:
-            continue
-        for candidate in scan_file(path, git("show", f"{commit}:{path}")):
-            fault = mutate(candidate)
-            if fault:
-                pools[candidate.pool].append((candidate, fault))
-    for pool, entries in pools.items():
-        print(f"draw: {pool} pool has {len(entries)} lines")
-
+    for path in sorted(git("ls-tree", "--name-only", commit, "rtl/").split()):
+        if path.endswith(".v") and path != "rtl/pyr_top.v":
+            for number, line, start, end, pool, in_reset in scan(git("show", f"{commit}:{path}")):
+                fault = mutate(line, start, end)
+                if fault:
+                    pools[pool].append((path, str(number), *fault, line.strip(), in_reset))
+                    if options.list:
+                        print(f"{pool}\t{path}:{number}\t{fault[0]}\t{line.strip()}")
+    print(f"draw: commit {commit}, " + ", ".join(f"{len(v)} {k} lines" for k, v in pools.items()))
     if options.list:
-        for pool, entries in pools.items():
-            for candidate, (name, _) in entries:
-                print(f"{pool}\t{candidate.path}:{candidate.number}\t{name}\t"
-                      f"{candidate.text.strip()}")
-        return 0
+        return
 
-    # Lines already in the table are not drawn again
-    rows = read_table()
-    taken = {(row["file"], row["old"]) for row in rows}
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
-
-    # Shuffle each pool with a fixed random source from the same commit
-    with tempfile.NamedTemporaryFile("w", delete=False) as source:
-        source.write(git("show", f"{commit}:{RANDOM_SOURCE}"))
+    # Leave out lines already in the table, removed ones included
+    rows = [line.removeprefix("# removed\t").split("\t") for line in open(TABLE)
+            if line.startswith(("m", "# removed\tm"))]
+    taken = {(row[2], row[5]) for row in rows}
+    next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
     drawn = []
-    try:
-        for pool in ("control", "data"):
-            entries = pools[pool]
-            keys = "".join(f"{index}\n" for index in range(len(entries)))
+
+    # Shuffle each pool with shuf, reading its random bytes from the commit
+    with tempfile.NamedTemporaryFile("w") as source:
+        source.write(git("show", f"{commit}:doc/interface.rst"))
+        source.flush()
+        for pool, entries in pools.items():
+            keys = "".join(f"{i}\n" for i in range(len(entries)))
             order = subprocess.run(["shuf", f"--random-source={source.name}"], input=keys,
                                    check=True, capture_output=True, text=True).stdout.split()
-            per_unit = {}
-            chosen = 0
-            for key in order:
-                candidate, (name, new_line) = entries[int(key)]
-                unit = UNITS.get(os.path.basename(candidate.path)[:-2], "other")
-                if (candidate.path, candidate.text.strip()) in taken:
+            per_unit = collections.Counter()
+            for path, number, operator, new, old, in_reset in (entries[int(k)] for k in order):
+                unit = os.path.basename(path)[:-2].split("_")[1].replace("bank", "prf")
+                if (path, old) in taken or per_unit[unit] == PER_UNIT or per_unit.total() == PER_POOL:
                     continue
-                if per_unit.get(unit, 0) >= options.cap:
-                    continue
-                per_unit[unit] = per_unit.get(unit, 0) + 1
-                drawn.append({
-                    "id": f"m{next_id:02d}",
-                    "pool": pool,
-                    "file": candidate.path,
-                    "line": str(candidate.number),
-                    "operator": name,
-                    "old": candidate.text.strip(),
-                    "new": new_line.strip(),
-                    "test": RESET_TEST if candidate.reset else DEFAULT_TEST,
-                })
-                next_id += 1
-                chosen += 1
-                if chosen == options.count:
-                    break
-            if chosen < options.count:
-                print(f"draw: only {chosen} lines left in the {pool} pool")
-    finally:
-        os.unlink(source.name)
+                per_unit[unit] += 1
+                test = "reset_traffic t1b4 kestrel" if in_reset else "random t2b8 dune"
+                drawn.append([f"m{next_id + len(drawn):02d}", pool, path, number, operator, old,
+                              new, test])
+                print("\t".join(drawn[-1]))
+            if per_unit.total() < PER_POOL:
+                print(f"draw: only {per_unit.total()} lines left in the {pool} pool")
 
-    # Print the draw
-    for row in drawn:
-        print(f"{row['id']} {row['pool']:7} {row['file']}:{row['line']} ({row['operator']})")
-        print(f"    old: {row['old']}")
-        print(f"    new: {row['new']}")
-
-    # Append it to the table
+    # Append the draw under the commit it came from
     if options.write:
-        new_file = not os.path.exists(TABLE)
-        with open(TABLE, "a") as handle:
-            if new_file:
-                handle.write("# Deliberate test bugs, applied only to copies of rtl/ "
-                             "by dv/mutants/run.sh\n")
-            handle.write(f"# draw of commit {commit}\n")
-            if new_file:
-                handle.write("\t".join(COLUMNS) + "\n")
-            for row in drawn:
-                handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+        with open(TABLE, "a") as table:
+            table.write(f"# draw of commit {commit}\n")
+            table.writelines("\t".join(row) + "\n" for row in drawn)
         print(f"draw: {len(drawn)} rows added to {TABLE}")
-    return 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    main()
