@@ -136,6 +136,10 @@ def mutate(line, start, end):
     return None
 
 
+def unit_of(path):
+    return os.path.basename(path)[:-2].split("_")[1].replace("bank", "prf")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL mutants")
     parser.add_argument("--rev", default="HEAD", help="commit to draw from")
@@ -159,9 +163,11 @@ def main():
     if options.list:
         return
 
-    # Leave out lines already in the table, removed ones included
-    rows = [line.removeprefix("# removed\t").split("\t") for line in open(TABLE)
+    # Leave out lines already in the table, removed ones included, and count the live rows
+    table = [line.rstrip("\n") for line in open(TABLE)]
+    rows = [line.removeprefix("# removed\t").split("\t") for line in table
             if line.startswith(("m", "# removed\tm"))]
+    live = [line.split("\t") for line in table if line.startswith("m")]
     taken = {(row[2], row[5]) for row in rows}
     next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
     drawn = []
@@ -174,18 +180,18 @@ def main():
             keys = "".join(f"{i}\n" for i in range(len(entries)))
             order = subprocess.run(["shuf", f"--random-source={source.name}"], input=keys,
                                    check=True, capture_output=True, text=True).stdout.split()
-            per_unit = collections.Counter()
+            per_unit = collections.Counter(unit_of(row[2]) for row in live if row[1] == pool)
             for path, number, operator, new, old, in_reset in (entries[int(k)] for k in order):
-                unit = os.path.basename(path)[:-2].split("_")[1].replace("bank", "prf")
-                if (path, old) in taken or per_unit[unit] == PER_UNIT or per_unit.total() == PER_POOL:
+                if (path, old) in taken or per_unit[unit_of(path)] == PER_UNIT \
+                        or per_unit.total() == PER_POOL:
                     continue
-                per_unit[unit] += 1
+                per_unit[unit_of(path)] += 1
                 test = "reset_traffic t1b4 kestrel" if in_reset else "random t2b8 dune"
                 drawn.append([f"m{next_id + len(drawn):02d}", pool, path, number, operator, old,
                               new, test])
                 print("\t".join(drawn[-1]))
             if per_unit.total() < PER_POOL:
-                print(f"draw: only {per_unit.total()} lines left in the {pool} pool")
+                print(f"draw: only {per_unit.total()} live rows in the {pool} pool")
 
     # Append the draw under the commit it came from
     if options.write:
