@@ -5,16 +5,19 @@ set -u -o pipefail
 cd "$(dirname "$0")/../.."
 root=$PWD
 mode=eqy
+jobs=$(nproc)
 top=""
 after=""
 loose=()
 
 usage() {
-  echo "usage: dv/mutants/equiv.sh [--top MODULE] [--nomatch NAME]... [--struct | --seq [--after INPUT]] ID BUILD" >&2
+  echo "usage: dv/mutants/equiv.sh [-j JOBS] [--top MODULE] [--nomatch NAME]..." \
+    "[--struct | --seq [--after INPUT]] ID BUILD" >&2
   exit 2
 }
 while [ $# -gt 0 ]; do
   case "$1" in
+    -j) jobs=$2; shift 2 ;;
     --top) top=$2; shift 2 ;;
     --nomatch) loose+=("$2"); shift 2 ;;
     --struct) mode=struct; shift ;;
@@ -73,7 +76,7 @@ if [ "$mode" = eqy ]; then
     fi
     printf '[strategy sby]\nuse sby\ndepth 12\nengine smtbmc bitwuzla\n'
   } > "$id.eqy"
-  command=(eqy -f "$id.eqy")
+  command=(eqy -f -j "$jobs" "$id.eqy")
   proved="Successfully proved designs equivalent"
 
 # struct: the same net-by-net proof inside one Yosys run, without the partition overhead
@@ -131,11 +134,10 @@ start=$SECONDS
 TMPDIR=/tmp "${command[@]}" > run.log 2>&1
 code=$?
 echo "equiv $id: exit code $code after $((SECONDS - start)) s"
-if [ $code -eq 0 ] && cat run.log yosys.log 2> /dev/null | grep -q "$proved"; then
+if [ $code -eq 0 ] && grep -qsF "$proved" run.log yosys.log; then
   echo "PASS $id equivalent"
   exit 0
 fi
-cat run.log yosys.log 2> /dev/null | grep -E "unproven|Failed|not equivalent|Assert failed|ERROR" |
-  head -5
+grep -hsE "unproven|Failed|not equivalent|Assert failed|ERROR" run.log yosys.log | head -5
 echo "FAIL $id not shown equivalent"
 exit 1

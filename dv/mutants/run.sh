@@ -25,7 +25,7 @@ mkdir -p "$out" && out=$(cd "$out" && pwd)
 start=$SECONDS
 
 # Read the table, the proofs of equivalence and the waivers
-declare -A file line old new test drawn note baseline
+declare -A file line old new test drawn note baseline cost
 ids=()
 while IFS=$'\t' read -r id _ f n _ o m t extra; do
   case "$id" in "# draw of commit "*) draw=${id#\# draw of commit } ;; esac
@@ -167,19 +167,22 @@ rm -rf "$out/base" && mkdir -p "$out/base"
 git archive "$commit" rtl dv builds.mk | tar -x -C "$out/base"
 for id in "${ids[@]}"; do
   [ -n "${baseline[${test[$id]}]:-}" ] && continue
+  cost[${test[$id]}]=$SECONDS
   baseline[${test[$id]}]=$(run_test "$out/base" "$jobs" "${test[$id]}")
+  cost[${test[$id]}]=$((SECONDS - cost[${test[$id]}]))
   echo "base ${test[$id]}: ${baseline[${test[$id]}]} after $((SECONDS - start)) s"
 done
 
-# Run the mutants side by side
+# Run the mutants side by side, those of the slowest builds first
 echo "mutants: ${#ids[@]} rows against $commit, $jobs at a time"
-for id in "${ids[@]}"; do
+for id in $(for id in "${ids[@]}"; do echo "${cost[${test[$id]}]} $id"; done | sort -rn | cut -d' ' -f2); do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
   run_mutant "$id" &
 done
 wait
+rm -rf "$out"/base/obj-* "$out"/base/unit/*-*/
 
 # Pass only when every row is killed, equivalent or waived
 printf 'id\toutcome\tseconds\ttest\tcommit\tdetail\n' > "$out/results.tsv"
