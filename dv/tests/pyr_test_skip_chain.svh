@@ -1,0 +1,68 @@
+// Back-to-back ALU chains on the bypass
+
+class pyr_test_skip_chain extends pyr_test_directed;
+  localparam int LINKS = 6;
+
+  function new(pyr_tb_env env);
+    super.new(env);
+  endfunction
+
+  // Two chains behind one multiply, chain A writing the bank that chain B reads
+  //
+  // Every operand of chain A comes off the bypass and takes no read port, so
+  // the one read of chain B in that bank never meets a second reader.
+  task chains(int bank);
+    int tags[$];
+    int other = (bank + 1) % cfg.banks;
+    pyr_uop head;
+    pyr_uop chain[2][LINKS];
+    int first;
+    int last;
+
+    bank_sources(0, bank, 1, tags);
+    phase($sformatf("chain A writes bank %0d, chain B reads tag %0d there", bank, tags[0]));
+    head = make(0, MUL);
+    dispatch({head});
+    for (int link = 0; link < LINKS; link++) begin
+      int source[2];
+      foreach (source[c]) source[c] = (link == 0) ? head.dest_tag : chain[c][link-1].dest_tag;
+      chain[0][link] = make(0, ALU, source[0], -1, bank);
+      chain[1][link] = make(0, ALU, source[1], tags[0], other);
+      dispatch({chain[0][link], chain[1][link]});
+    end
+    settle("skip_chain");
+
+    // Both chains start on the multiply's result and then issue one link per cycle
+    reached(head.issued, $sformatf("multiply %s", where(head)));
+    foreach (chain[c])
+      reached(chain[c][0].issued && chain[c][0].issue_cycle == head.issue_cycle + cfg.lat_mul,
+              $sformatf("chain %0d starts on the multiply's result: %s", c, where(chain[c][0])));
+    for (int link = 1; link < LINKS; link++) begin
+      foreach (chain[c])
+        expect_that(
+            chain[c][link].issued
+                && chain[c][link].issue_cycle == chain[c][link-1].issue_cycle + cfg.lat_alu,
+            $sformatf("chain %0d link %0d follows its producer: %s", c, link, where(chain[c][link])));
+    end
+
+    // No operand of either chain loses a read port
+    first = head.issue_cycle;
+    last  = chain[0][LINKS-1].issue_cycle;
+    expect_that(events("read", first - 3, last) == 0 && events("group", first - 3, last) == 0,
+                $sformatf("%0d read kills and %0d following-group kills in cycles %0d to %0d",
+                          events("read", first - 3, last), events("group", first - 3, last),
+                          first - 3, last));
+    foreach (chain[c])
+      foreach (chain[c][link])
+        expect_that(chain[c][link].completed, $sformatf(
+                    "chain %0d link %0d completes: %s", c, link, where(chain[c][link])));
+  endtask
+
+  virtual task body();
+    if (cfg.bypass_skip == 0 || cfg.lat_alu != 1 || cfg.issue_width != 2 || cfg.threads != 1) begin
+      fail("this scenario needs bypass skip, single-cycle ALU, one thread and two issue ports");
+      return;
+    end
+    for (int bank = 0; bank < cfg.banks; bank++) chains(bank);
+  endtask
+endclass
