@@ -7,51 +7,66 @@ class pyr_test_skip_chain extends pyr_test_directed;
     super.new(env);
   endfunction
 
-  // Two chains behind one multiply, chain A writing the bank that chain B reads
+  // Two chains behind a missed load, chain A writing the bank that chain B reads
   //
   // Every operand of chain A comes off the bypass and takes no read port, so
-  // the one read of chain B in that bank never meets a second reader.
+  // the one read of chain B in that bank never meets a second reader. The
+  // chains are dispatched once the load has resolved, so that each
+  // group is split over both ports.
   task chains(int bank);
     int tags[$];
     int other = (bank + 1) % cfg.banks;
-    pyr_uop head;
+    pyr_uop gate;
     pyr_uop chain[2][LINKS];
+    int select;
     int first;
     int last;
 
     bank_sources(0, bank, 1, tags);
     phase($sformatf("chain A writes bank %0d, chain B reads tag %0d there", bank, tags[0]));
-    head = make(0, MUL);
-    dispatch({head});
+    gate = make_load(0, -1, -1, ANY_BANK, 0, 30);
+    dispatch({gate});
+    select = now() + 1;
+    wait_until(select + 8);
     for (int link = 0; link < LINKS; link++) begin
       int source[2];
-      foreach (source[c]) source[c] = (link == 0) ? head.dest_tag : chain[c][link-1].dest_tag;
+      foreach (source[c]) source[c] = (link == 0) ? gate.dest_tag : chain[c][link-1].dest_tag;
       chain[0][link] = make(0, ALU, source[0], -1, bank);
       chain[1][link] = make(0, ALU, source[1], tags[0], other);
       dispatch({chain[0][link], chain[1][link]});
     end
     settle("skip_chain");
 
-    // Both chains start on the multiply's result and then issue one link per cycle
-    reached(head.issued, $sformatf("multiply %s", where(head)));
-    foreach (chain[c])
-      reached(chain[c][0].issued && chain[c][0].issue_cycle == head.issue_cycle + cfg.lat_mul,
-              $sformatf("chain %0d starts on the multiply's result: %s", c, where(chain[c][0])));
+    // Both chains start on the fill and then issue one link per cycle
+    reached(fill_cycle(gate) >= 0, $sformatf("gate load missed: %s", where(gate)));
+    reached(
+        chain[0][0].issued && chain[1][0].issued
+                && chain[0][0].issue_cycle == chain[1][0].issue_cycle,
+        $sformatf(
+        "both chains start in one cycle: %s and %s", where(chain[0][0]), where(chain[1][0])));
     for (int link = 1; link < LINKS; link++) begin
       foreach (chain[c])
-        expect_that(
-            chain[c][link].issued
+      expect_that(
+          chain[c][link].issued
                 && chain[c][link].issue_cycle == chain[c][link-1].issue_cycle + cfg.lat_alu,
-            $sformatf("chain %0d link %0d follows its producer: %s", c, link, where(chain[c][link])));
+          $sformatf("chain %0d link %0d follows its producer: %s", c, link, where(chain[c][link])));
     end
 
     // No operand of either chain loses a read port
-    first = head.issue_cycle;
+    first = chain[0][0].issue_cycle;
     last  = chain[0][LINKS-1].issue_cycle;
     expect_that(events("read", first - 3, last) == 0 && events("group", first - 3, last) == 0,
-                $sformatf("%0d read kills and %0d following-group kills in cycles %0d to %0d",
-                          events("read", first - 3, last), events("group", first - 3, last),
-                          first - 3, last));
+                $sformatf(
+                "%0d read kills and %0d following-group kills in cycles %0d to %0d",
+                events(
+                    "read", first - 3, last
+                ),
+                events(
+                    "group", first - 3, last
+                ),
+                first - 3,
+                last
+                ));
     foreach (chain[c])
       foreach (chain[c][link])
         expect_that(chain[c][link].completed, $sformatf(
