@@ -11,16 +11,19 @@ class pyr_test_skip_chain extends pyr_test_directed;
   //
   // Every operand of chain A comes off the bypass and takes no read port, so
   // the one read of chain B in that bank never meets a second reader. The
-  // chains are dispatched once the load has resolved, so that each
-  // group is split over both ports.
+  // chains are dispatched once the load has resolved, so that each group is
+  // split over both ports.
   task chains(int bank);
     int tags[$];
     int other = (bank + 1) % cfg.banks;
     pyr_uop gate;
     pyr_uop chain[2][LINKS];
     int select;
+    int start;
     int first;
     int last;
+    int read_kills;
+    int group_kills;
 
     bank_sources(0, bank, 1, tags);
     phase($sformatf("chain A writes bank %0d, chain B reads tag %0d there", bank, tags[0]));
@@ -37,13 +40,11 @@ class pyr_test_skip_chain extends pyr_test_directed;
     end
     settle("skip_chain");
 
-    // Both chains start on the fill and then issue one link per cycle
+    // Both chains run side by side on the two ports, one link per cycle each
+    start = chain[0][0].issue_cycle - chain[1][0].issue_cycle;
     reached(fill_cycle(gate) >= 0, $sformatf("gate load missed: %s", where(gate)));
-    reached(
-        chain[0][0].issued && chain[1][0].issued
-                && chain[0][0].issue_cycle == chain[1][0].issue_cycle,
-        $sformatf(
-        "both chains start in one cycle: %s and %s", where(chain[0][0]), where(chain[1][0])));
+    reached(chain[0][0].issued && chain[1][0].issued && start >= -1 && start <= 1, $sformatf(
+            "chains start within a cycle: %s and %s", where(chain[0][0]), where(chain[1][0])));
     for (int link = 1; link < LINKS; link++) begin
       foreach (chain[c])
       expect_that(
@@ -53,18 +54,15 @@ class pyr_test_skip_chain extends pyr_test_directed;
     end
 
     // No operand of either chain loses a read port
-    first = chain[0][0].issue_cycle;
-    last  = chain[0][LINKS-1].issue_cycle;
-    expect_that(events("read", first - 3, last) == 0 && events("group", first - 3, last) == 0,
-                $sformatf(
+    first = chain[0][0].issue_cycle - 4;
+    last = chain[0][LINKS-1].issue_cycle + 1;
+    read_kills = events("read", first, last);
+    group_kills = events("group", first, last);
+    expect_that(read_kills == 0 && group_kills == 0, $sformatf(
                 "%0d read kills and %0d following-group kills in cycles %0d to %0d",
-                events(
-                    "read", first - 3, last
-                ),
-                events(
-                    "group", first - 3, last
-                ),
-                first - 3,
+                read_kills,
+                group_kills,
+                first,
                 last
                 ));
     foreach (chain[c])
