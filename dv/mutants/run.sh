@@ -130,9 +130,9 @@ run_test() {
 
 # Put the mutant into a copy of the tree, following its line through later edits
 run_mutant() {
-  local id=$1 dir=$out/$1 begin=$SECONDS number verdict detail
+  local id=$1 dir=$out/$1 begin=$SECONDS copied="" number verdict detail
   rm -rf "$dir" && mkdir -p "$dir"
-  git archive "$commit" rtl dv builds.mk | tar -x -C "$dir"
+  git archive "$commit" rtl dv builds.mk | tar -x -C "$dir" || copied=no
   number=$(git diff -U0 "${drawn[$id]}" "$commit" -- "${file[$id]}" | awk -v n="${line[$id]}" '
     /^@@/ {
       split(substr($2, 2), a, ","); split(substr($3, 2), b, ",")
@@ -142,7 +142,9 @@ run_mutant() {
       else if (a[1] + removed <= n) shift += added - removed
     }
     END { print gone ? 0 : n + shift }')
-  if [ "${baseline[${test[$id]}]}" != pass ]; then
+  if [ -n "$copied" ]; then
+    verdict="no-kill the copy of the tree failed"
+  elif [ "${baseline[${test[$id]}]}" != pass ]; then
     verdict="not-run the test does not pass without the mutant"
   elif ! OLD=${old[$id]} NEW=${new[$id]} awk -v n="$number" '
       FNR == n { text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text); found = text == ENVIRON["OLD"]
@@ -164,7 +166,8 @@ run_mutant() {
 
 # Build the design without mutants and run each test on it
 rm -rf "$out/base" && mkdir -p "$out/base"
-git archive "$commit" rtl dv builds.mk | tar -x -C "$out/base"
+git archive "$commit" rtl dv builds.mk | tar -x -C "$out/base" ||
+  { echo "FAIL: the copy of the tree in $out/base failed"; exit 1; }
 for id in "${ids[@]}"; do
   [ -n "${baseline[${test[$id]}]:-}" ] && continue
   cost[${test[$id]}]=$SECONDS
@@ -187,7 +190,8 @@ rm -rf "$out"/base/obj-* "$out"/base/unit/*-*/
 # Pass only when every row is killed, equivalent or waived
 printf 'id\toutcome\tseconds\ttest\tcommit\tdetail\n' > "$out/results.tsv"
 for id in "${ids[@]}"; do
-  cat "$out/$id/result" 2> /dev/null || printf '%s\tno-kill\n' "$id"
+  # A missing or empty result, after a full disk for example, is no kill
+  grep -s "^$id"$'\t' "$out/$id/result" || printf '%s\tno-kill\t\t\t\tno result written\n' "$id"
 done >> "$out/results.tsv"
 summary=$(cut -f2 "$out/results.tsv" | tail -n +2 | sort | uniq -c | awk '{print $1, $2}' |
   paste -sd,)
