@@ -138,11 +138,18 @@ all five passed (about 11 minutes). Bank read ports are proved by k-induction
 (depth 11) and the guard span (depth 19) are bounded checks, and a bounded task
 proves nothing beyond its depth. It has not been run on this release.
 
-`make mutants` ran the 30 one-line faults of `dv/mutants/mutants.tsv` (these
-are deliberate test bugs, applied to copies only) on an earlier design. The
-first run killed 24, and the outcome of each is in `dv/mutants/results.tsv`.
-The table has not been run on this release, and many of its lines changed
-with the scheduler.
+`make mutants` runs the one-line faults of `dv/mutants/mutants.tsv` (these are
+deliberate test bugs, applied to copies only), each against its own test on
+the smallest build that reaches its line. With `MUTANT_JOBS=2` on commit
+4517245, the 30 live rows ended with 27 killed, 2 shown equivalent and 1
+waived. The run took 35 minutes of wall time and 29 minutes of CPU time on a
+loaded machine. The one row that needed the default build (m36) took 8 minutes
+for that build and 13 for its mutant. Ten rows lost to a full disk in that run
+were run again and killed. The outcome of each row is in
+`dv/mutants/results.tsv`. The `skip_chain` test was added for mutant m35,
+which makes a consumer of a read-stage ALU producer take a bank read port and
+passed every other test, because nothing else checked that an operand served
+by the bypass takes no port.
 
 ## Known issues
 
@@ -166,14 +173,14 @@ its reason.
   stopped in detailed routing. No hold slack, DRC count or gate-level result
   exists for it.
 - `make coverage` does not exist, and `make formal` and `make mutants` are not
-  part of CI. Neither has been run on this release, and the proof harness
-  does not yet drive the new `s_fill_dest_valid` input. The formal proofs are
-  bounded except for the bank read ports, and the progress bound lies beyond
-  every proof depth.
-- The mutant table still holds lines of the earlier scheduler, so rows whose
-  lines are gone (m08 among them) have not been marked removed and replaced by
-  new draws yet. On the earlier scheduler, m08 survived its listed test and was
-  killed by `guard_unsettled_source default rowan`.
+  part of CI. `make formal` has not been run on this release, and the proof
+  harness does not yet drive the new `s_fill_dest_valid` input. The formal
+  proofs are bounded except for the bank read ports, and the progress bound
+  lies beyond every proof depth.
+- A mutant build recompiles only the C++ files that the fault changes, except
+  when the fault changes which signals Verilator keeps (m37 among them). The
+  model header then changes and the whole model is compiled again, which took
+  over three minutes per mutant on the loaded machine instead of seconds.
 - The CI run took 19 minutes on 8 cores instead of the ten minutes aimed for,
   and its time on 2 cores has not been measured. Verilator needs several
   minutes to build each of the five 6- and 8-wide models, and the test runner
