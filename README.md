@@ -67,19 +67,104 @@ layout in [syn/README.rst](syn/README.rst).
 | `make lint` | Verilator `-Wall` and slang on every build of `builds.mk` and the proof build |
 | `make elab` | Yosys reads every build and fails on a latch, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests (`dv/run_tests.sh`), ending with `N passed, N failed` |
-| `make mutants` | one-line RTL faults from `dv/mutants/mutants.tsv`, each against its own test (outside CI) |
-| `make formal` | SymbiYosys proofs at the proof build (outside CI) |
+| `make coverage` | `make test` with line, branch and user coverage, then the coverage report |
+| `make mutants` | one-line RTL faults from `dv/mutants/mutants.tsv`, each against its own test |
+| `make formal` | SymbiYosys proofs at the proof build |
 | `make synth` | full default build through OpenROAD flow synthesis and slow-corner timing (outside CI) |
 | `make synth UNIT=pyr_sched` | one unit alone at full default parameters, timed against the unit budgets of `syn/unit.sdc` (outside CI) |
 | `make pnr` | reduced-size layout through routing at both corners, with the gate-level checks (outside CI) |
 
-CI runs `bash .ci/run`, which checks the tools and runs `make lint`, then
-`make test` with `make elab` beside it. The test command is `make test`.
-The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
+The test command is `make test`. The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
 (t1b4), two threads on 8 banks of 2R2W with a 4-wide issue (t2b8), six threads
 on 16 banks of 3R2W with long latencies (t6b16), eight threads on 32 banks of
 2R1W (t8b32), and the default without bypass skip (noskip) or without read
 sharing (noshare).
+
+## Continuous integration
+
+CI runs `bash .ci/run` on a clean clone. Run as root, it installs any missing
+Debian package it uses (make, g++, perl, python3, git, coreutils, gawk and
+ccache), and it stops at once if Verilator 5.052, slang, Yosys, SymbiYosys or
+the solvers are not on PATH, because the Debian packages of those are other
+versions or do not exist. It needs nothing in `HOME`. The six stages then run
+side by side and share one pool of jobs, `nproc` by default
+(`bash .ci/run --jobs 2` limits it to two).
+
+| Stage | Command | Summary line |
+| --- | --- | --- |
+| lint | `make lint` | `lint: all builds clean` |
+| elab | `make elab` | `elab: all builds clean` |
+| test | `make test COVERAGE=1` | `N passed, N failed` |
+| coverage | `make coverage-report`, after test | `coverage: PASS lines ..., branches ..., N of N cover points hit` |
+| formal | `make formal` | `N passed, N failed` |
+| mutants | `make mutants` | `N killed, N survived, N not run` |
+
+The test stage is `make test` with coverage collected on the way, so that the
+tests run once. Each stage writes `build/ci/STAGE.log`. A stage fails when it
+exits with an error, prints no summary line, or runs past its time limit
+(`CI_STAGE_TIMEOUT`, 7,200 s by default), and CI fails when any stage fails. At
+the end CI prints the wall and processor time and the summary line of every
+stage, an estimate of the time on two cores, and the tail of each failing log.
+Every Verilator model of the run is compiled through ccache, so a mutant build
+reuses the objects of its baseline build.
+
+`make test` verilates each build of `builds.mk` once, compiles it at `-Og` in
+split files, and starts the tests of a build as soon as that build is ready,
+so that builds, tests and unit testbenches run side by side. It uses the jobs
+of the calling make (`make -j8 test`) or, without `-j`, two jobs.
+`dv/run_tests.sh --jobs N` and `PYR_JOBS` set the number when you call the
+runners directly. With `PYR_ONE_VERILATOR=1` only one model is verilated at a
+time, which you should set on a machine short of memory. A test listed in `dv/tests/known_failures.txt` that fails is
+counted as known and does not fail the run, and one that passes prints a note.
+Unit tests are listed there as `unit UNIT BUILD TEST SEED REASON`.
+
+## Coverage
+
+`make coverage` runs `make test COVERAGE=1` and then `make coverage-report`.
+Line, branch and user coverage are collected on the builds named in
+`COVERAGE_BUILDS` of `builds.mk` (default and t1b4), and the other builds run
+without it. The report merges the data of those runs with
+`verilator_coverage`, sums each line and branch of `rtl/` over both builds, and
+writes `build/tests/coverage-report/report.txt` and an lcov file
+(`merged.info`) that you can open with `genhtml`.
+
+Only points whose module is defined in `rtl/` are counted, so the testbench,
+the checkers and the cover module never enter the figures. Verilator counts a
+line once per statement block and a branch once per arm of an `if` or `case`,
+and continuous assignments carry no point. `pyr_top.v` therefore has no
+counted point, and the report lists it. A file of `rtl/` that holds an always
+block but no point fails the report, because its build was not instrumented.
+
+The report fails when fewer than 90% of the lines or of the branches are hit,
+when a cover point is never hit, when a build of `COVERAGE_BUILDS` has no data,
+when `verilator_coverage` is missing, or when a line of a data file cannot be
+parsed. Lines left out of the count are listed with their reasons in
+`dv/coverage/exclusions.tsv`, and the report prints every exclusion.
+
+On this release `make coverage` counted 597 lines and 228 branches in 20
+files of `rtl/` over 35 default and 6 t1b4 runs, and hit every line, 226
+branches (99.1%) and all 51 cover points. A combinational always block runs in
+every cycle, so its line points are hit by any test, and the branch figure
+tells more. The two branches missed are in `pyr_byp.v` and
+`pyr_sched_guard.v`, and are listed in the report.
+
+The cover points of the test plan are covergroups in
+`dv/coverage/pyr_cover.sv`, bound to `pyr_top`. Read their counts in the
+report, because `get_coverage()` returns 0 under Verilator 5.052.
+
+| Cover point | Bins |
+| --- | --- |
+| `kill_cg` | kill cause (read, write, following group, load miss) crossed with the class of the micro-op |
+| `load_cg` | hit and miss on each load port |
+| `skip_cg` | bypass skip served by a result in the read or issue-port cycle, a hold register, or a fill in either cycle |
+| `flush_cg` | flush of a micro-op at dispatch, in the queue, arbitration, read stage or in flight |
+| `cap_cg` | each thread holding more than `IQ_THREAD_CAP` - W entries |
+| `queue_full`, `fill_buffer_full` | more than `IQ_ENTRIES` - W entries held, a fill offered to a full fill buffer |
+| `read_share`, `two_beat_read` | one bank read shared by two micro-ops, a two-beat read |
+| `fill_contention` | a fill and two fixed-latency writes for one bank in one cycle |
+| `write_hold`, `write_kill` | a write held one cycle, a write-slot kill |
+| `guard_entry`, `guard_exit` | the progress guard starts and ends |
+| `flush_with_kill` | a flush in the cycle of a kill in the flushed thread |
 
 ## Measured results
 
@@ -102,7 +187,9 @@ A clean-clone `bash .ci/run` of this release, with an empty HOME on an
 8-core machine, ended with lint and elaboration clean on every build and
 `105 passed, 0 failed, 3 known` in `make test` (55 top-level tests over the
 seven builds, and the unit tests of `pyr_arb`, `pyr_sched` and the reference
-model), in 19 minutes. The three known failures are listed below.
+model), in 19 minutes. Its three known failures (`missing_resolution` on the
+default build and `miss_kill_count` on the default and t2b8 builds) have
+since been fixed and pass.
 
 The reference model checks every operand delivered, every completion and,
 through a write monitor bound at the register file's write lanes, every write
@@ -117,11 +204,15 @@ Timing at 384 MHz (2,604 ps, slow corner, before placement):
 | `make synth UNIT=pyr_sched`, this scheduler (age matrix 85,883, broadcast 51,443, wake 63,115) | 253,974 | -266 ps | dispatch port binding (`port_count`, `s_flush_rob` to `disp_port`) |
 | the same run, every path but the binding | | +213 ps | source ready bits (+237 ps) and speculation bits (+213 ps) from `wake_withdraw` |
 | `make synth UNIT=pyr_arb` | 28,590 | -208 ps | `ar_flush` (budgeted at 55% of the period) into the read-stage bank enables and conflict flags |
-| `make synth UNIT=pyr_repair` | 1,933 | -793 ps | `s_flush_rob` through the kill logic to `bcast_cancel` and `wake_withdraw` |
+| `make synth UNIT=pyr_repair` | 1,325 | -178 ps | `rd_conflict_read` (from the read-stage register of `pyr_arb`, budgeted at 20% of the period) through the following-group kill to `wake_withdraw` and `bcast_cancel` (due at 25%) |
+| `make synth UNIT=pyr_iq` | 54,784 | -33 ps | `s_flush_rob` through the flush compare of the dispatch slots to `disp_write` |
+| `make synth UNIT=pyr_sched_bind` | 6,209 | -89 ps | `s_flush_rob` through the flush compare of the dispatch slots to `disp_port` of the top slot |
 
 The unit run takes the repair outputs (`wake_withdraw`, `spec_miss` and the
-kill vectors) as arriving at 25% of the period, which `pyr_repair` does not
-yet deliver. The full block has not been synthesized with this scheduler.
+kill vectors) as arriving at 25% of the period. `pyr_repair` no longer looks
+at the flush for them, but its inputs from the issue-group and read-stage
+registers arrive at 20%, so every path through it has at most 130 ps. The
+full block has not been synthesized with this scheduler.
 `make elab` on the default build went from 858 s to 229 s with the per-entry
 generate blocks of the scheduler (both on a loaded machine).
 
@@ -131,12 +222,20 @@ synthesis, scheduler before this release) reached global routing with a worst
 setup slack of -1.34 ps at the slow corner. Its detailed routing was stopped
 at 60% and has no result.
 
-`make formal` runs the SymbiYosys tasks of `formal/pyr.sby` at the proof build
-(2 banks, 8-entry queue, `ROB_BITS` 3). In its last run, before this release,
-all five passed (about 11 minutes). Bank read ports are proved by k-induction
-(depth 10). Write ports (depth 15), completion once and completion by X+L+2
-(depth 11) and the guard span (depth 19) are bounded checks, and a bounded task
-proves nothing beyond its depth. It has not been run on this release.
+`make formal` runs the seven SymbiYosys tasks of `formal/pyr.sby` at the proof
+build (2 threads, 2 banks of 1R1W, 8-entry queue, `GUARD_WAIT` 16,
+`GUARD_KILLS` 9, `ROB_BITS` 3). Six of them prove their properties for all
+time by k-induction, with helper invariants where needed: no bank read or
+write port is granted twice in a cycle, each micro-op completes once and in
+time or is flushed, no killed micro-op writes, the progress guard facts, and
+the progress bound, which is 47 cycles at the proof build. The seventh covers
+events to show that the runs are not empty. In the last `make formal` run, at
+commit 323212b, all seven passed in 956 s on a loaded machine. Every property
+also runs as a concurrent assertion in the bound checkers of every
+`make test` build, and `formal/check_twins.sh` checks that they are there and
+fires one of them on a faulty copy of the RTL. `formal/run_faults.sh` shows
+with planted bugs that each task can fail. The tasks, their depths, times and faults are described
+in [formal/README.rst](formal/README.rst).
 
 `make mutants` runs the one-line faults of `dv/mutants/mutants.tsv` (these are
 deliberate test bugs, applied to copies only), each against its own test on
@@ -159,32 +258,39 @@ its reason.
 - Full-size timing is not closed. The scheduler's wakeup-select loop meets
   384 MHz alone with 213 ps of slack, short of the 10% margin aimed for, and
   only if `pyr_repair` delivers its kill vectors and withdrawals at 25% of the
-  period. `pyr_repair` still derives them from the flush of the same cycle, so
-  the path from `s_flush_rob` through the kill logic into the source ready
-  bits remains in the block. The dispatch port binding misses by 266 ps in the
-  `pyr_sched` unit run, `pyr_arb` misses by 208 ps from `ar_flush` into its
-  read-stage registers, and `pyr_repair` by 793 ps from `s_flush_rob` into its
-  kill and withdrawal outputs. `pyr_iq` (-248 ps in the last full run), the
-  read stage, the write lane ranking and the fill path have not been timed
+  period. They no longer depend on the flush, but the following-group kill
+  reduces the read-stage conflict bits of `pyr_arb`, which arrive at 20%, and
+  misses that budget by 178 ps. The 10% margin cannot be met on any path from
+  another unit's register through `pyr_repair` to the loop under the present
+  budgets. `pyr_iq` misses by 33 ps and the dispatch port binding by 89 ps,
+  both from `s_flush_rob` through the flush compare of the dispatch slots, and
+  `pyr_arb` misses by 208 ps from `ar_flush` into its read-stage registers.
+  The read stage, the write lane ranking and the fill path have not been timed
   after their changes, and the whole block has not been synthesized with this
   scheduler.
 - `make pnr` has not completed a layout. The only run, on the earlier
   scheduler, reached global routing at -1.34 ps of setup slack and was
   stopped in detailed routing. No hold slack, DRC count or gate-level result
   exists for it.
-- `make coverage` does not exist, and `make formal` and `make mutants` are not
-  part of CI. `make formal` has not been run on this release, and the proof
-  harness does not yet drive the new `s_fill_dest_valid` input. The formal
-  proofs are bounded except for the bank read ports, and the progress bound
-  lies beyond every proof depth.
+- The formal proofs hold at the proof build only, and they check control,
+  never data values.
 - A mutant build recompiles only the C++ files that the fault changes, except
   when the fault changes which signals Verilator keeps (m37 among them). The
   model header then changes and the whole model is compiled again, which took
-  over three minutes per mutant on the loaded machine instead of seconds.
-- The CI run took 19 minutes on 8 cores instead of the ten minutes aimed for,
-  and its time on 2 cores has not been measured. Verilator needs several
-  minutes to build each of the five 6- and 8-wide models, and the test runner
-  builds two models at a time.
+  over two minutes per mutant on the loaded machine instead of seconds.
+- CI with all six stages aims at half an hour and has not been timed on an
+  idle machine. The last full `bash .ci/run --jobs 2`, before this release and
+  with coverage on all seven builds, took 5,176 s and 6,841 processor seconds
+  under a load of 12 to 23 on 8 cores, and two of its stages failed. On this
+  release, under a load of 11 to 29, `make lint` alone took 1,750 s and 405
+  processor seconds, and `make -j2 coverage` took 1,199 s and 1,429 processor
+  seconds with the top-level models' objects already in the compiler cache.
+  Elaboration, formal and mutants were not timed on this release. Verilator
+  itself spends 487 processor seconds on the seven top-level models (120 on
+  the default build with coverage), and a model's C++ compile without the
+  cache takes longer still (320 processor seconds for t1b4 with coverage).
+  From the processor seconds, two cores would need about an hour for the whole
+  run. This is an estimate, not a measurement.
 - `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
   each step, and no test comes near it. The longest wait measured was 73
   cycles (`guard_flush default iris`, before this release). The bound relies on
