@@ -89,8 +89,8 @@ coverage-report:
 	python3 dv/coverage/report.py --builds "$(COVERAGE_BUILDS)" --out $(TEST_OUT)/coverage-report \
 	  $(TEST_OUT)/coverage/*.dat
 
-# Deliberate one-line RTL faults, each run against its own test, side by side
-MUTANT_JOBS ?= $(shell nproc)
+# Deliberate one-line RTL faults, each run against its own test, two side by side
+MUTANT_JOBS ?= 2
 
 .PHONY: mutants
 mutants:

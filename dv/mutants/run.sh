@@ -193,7 +193,8 @@ for id in "${ids[@]}"; do
   # A missing or empty result, after a full disk for example, is no kill
   grep -s "^$id"$'\t' "$out/$id/result" || printf '%s\tno-kill\t\t\t\tno result written\n' "$id"
 done >> "$out/results.tsv"
-summary=$(cut -f2 "$out/results.tsv" | tail -n +2 | sort | uniq -c | awk '{print $1, $2}' |
-  paste -sd,)
-echo "mutants: ${summary//,/, } in $((SECONDS - start)) s with $jobs jobs"
+count() { cut -f2 "$out/results.tsv" | grep -cx "$1"; }
+echo "$(count killed) killed, $(count survived) survived, $(count not-run) not run," \
+  "$(count equivalent) equivalent, $(count waived) waived, $(count no-kill) no kill" \
+  "in $((SECONDS - start)) s with $jobs jobs"
 ! cut -f2 "$out/results.tsv" | grep -qE '^(survived|no-kill|not-run)$'
