@@ -64,8 +64,8 @@ build_top() {
   (cd "$tree" && verilator --cc --exe --main --timing --assert -j 1 --output-groups 8 -fno-dfg \
     --timescale 1ns/1ps --x-initial unique --x-assign unique --top-module pyr_tb_top \
     +1364-2005ext+v -Irtl -Idv/env -Idv/tests -Idv/checkers "${options[@]}" -f rtl/pyr.f \
-    dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/tb/pyr_tb_top.sv dv/checkers/*.vlt \
-    $(ls dv/checkers/*.sv | grep -v pyr_binds) dv/checkers/pyr_binds.sv \
+    dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/tb/pyr_tb_top.sv $(ls dv/*/*.vlt) \
+    $(ls dv/checkers/*.sv dv/coverage/*.sv | grep -v pyr_binds) dv/checkers/pyr_binds.sv \
     --Mdir "gen-$build" -o "../sim-$build") || return
 
   # Keep the base copy of every file that did not change, so that make skips it
