@@ -239,16 +239,15 @@ in [formal/README.rst](formal/README.rst).
 
 `make mutants` runs the one-line faults of `dv/mutants/mutants.tsv` (these are
 deliberate test bugs, applied to copies only), each against its own test on
-the smallest build that reaches its line. With `MUTANT_JOBS=2` on commit
-4517245, the 30 live rows ended with 27 killed, 2 shown equivalent and 1
-waived. The run took 35 minutes of wall time and 29 minutes of CPU time on a
-loaded machine. The one row that needed the default build (m36) took 8 minutes
-for that build and 13 for its mutant. Ten rows lost to a full disk in that run
-were run again and killed. The outcome of each row is in
-`dv/mutants/results.tsv`. The `skip_chain` test was added for mutant m35,
-which makes a consumer of a read-stage ALU producer take a bank read port and
-passed every other test, because nothing else checked that an operand served
-by the bypass takes no port.
+the smallest build that reaches its line. On the RTL frozen at 7b47f11, with
+two mutants at a time on a loaded machine, the 30 live rows ended with 27
+killed, 2 shown equivalent and 1 waived, in 15 minutes of wall time and 22
+minutes of CPU time. Rows m31, m35 and m36 were removed because the repair and
+bypass changes removed their lines, and m42 to m44 were drawn in their place.
+The outcome of each row is in `dv/mutants/results.tsv`. The `skip_chain` test
+was added for mutant m35, which made a consumer of a read-stage ALU producer
+take a bank read port and passed every other test, because nothing else
+checked that an operand served by the bypass takes no port.
 
 ## Known issues
 
@@ -277,7 +276,7 @@ its reason.
 - A mutant build recompiles only the C++ files that the fault changes, except
   when the fault changes which signals Verilator keeps (m37 among them). The
   model header then changes and the whole model is compiled again, which took
-  over two minutes per mutant on the loaded machine instead of seconds.
+  up to two minutes per mutant on the loaded machine instead of seconds.
 - CI with all six stages aims at half an hour and has not been timed on an
   idle machine. The last full `bash .ci/run --jobs 2`, before this release and
   with coverage on all seven builds, took 5,176 s and 6,841 processor seconds
