@@ -237,11 +237,17 @@ fires one of them on a faulty copy of the RTL. `formal/run_faults.sh` shows
 with planted bugs that each task can fail. The tasks, their depths, times and faults are described
 in [formal/README.rst](formal/README.rst).
 
-`make mutants` ran the 30 one-line faults of `dv/mutants/mutants.tsv` (these
-are deliberate test bugs, applied to copies only) on an earlier design. The
-first run killed 24, and the outcome of each is in `dv/mutants/results.tsv`.
-The table has not been run on this release, and many of its lines changed
-with the scheduler.
+`make mutants` runs the one-line faults of `dv/mutants/mutants.tsv` (these are
+deliberate test bugs, applied to copies only), each against its own test on
+the smallest build that reaches its line. On the RTL frozen at 7b47f11, with
+two mutants at a time on a loaded machine, the 30 live rows ended with 27
+killed, 2 shown equivalent and 1 waived, in 15 minutes of wall time and 22
+minutes of CPU time. Rows m31, m35 and m36 were removed because the repair and
+bypass changes removed their lines, and m42 to m44 were drawn in their place.
+The outcome of each row is in `dv/mutants/results.tsv`. The `skip_chain` test
+was added for mutant m35, which made a consumer of a read-stage ALU producer
+take a bank read port and passed every other test, because nothing else
+checked that an operand served by the bypass takes no port.
 
 ## Known issues
 
@@ -267,10 +273,10 @@ its reason.
   exists for it.
 - The formal proofs hold at the proof build only, and they check control,
   never data values.
-- The mutant table still holds lines of the earlier scheduler, so rows whose
-  lines are gone (m08 among them) have not been marked removed and replaced by
-  new draws yet. On the earlier scheduler, m08 survived its listed test and was
-  killed by `guard_unsettled_source default rowan`.
+- A mutant build recompiles only the C++ files that the fault changes, except
+  when the fault changes which signals Verilator keeps (m37 among them). The
+  model header then changes and the whole model is compiled again, which took
+  up to two minutes per mutant on the loaded machine instead of seconds.
 - `make coverage` fails after the repair and arbitration changes of this
   release, because no test kills a load for its write slot any more
   (`kill_cg` bin `write_x_load`, hit in earlier runs by the tests on
