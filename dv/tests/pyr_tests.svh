@@ -8,6 +8,7 @@
 `include "pyr_test_mul_on_missing_load.svh"
 `include "pyr_test_write_triple_hold.svh"
 `include "pyr_test_write_triple_kill.svh"
+`include "pyr_test_load_write_kill.svh"
 `include "pyr_test_hold_completion.svh"
 `include "pyr_test_progress_collide.svh"
 `include "pyr_test_killed_producer_load_miss.svh"
@@ -65,6 +66,10 @@ function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
     end
     "write_triple_kill": begin
       pyr_test_write_triple_kill test = new(env);
+      return test;
+    end
+    "load_write_kill": begin
+      pyr_test_load_write_kill test = new(env);
       return test;
     end
     "hold_completion": begin
