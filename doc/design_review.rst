@@ -87,8 +87,8 @@ default build unless a build is named.
      - target
      - A write whose slot is full takes the bank's next slot through a
        per-port hold register, and is killed only if both are full.
-     - ``write_triple_hold``, ``write_triple_kill``, ``throughput``,
-       ``throughput_random_dest``
+     - ``write_triple_hold``, ``write_triple_kill``, ``load_write_kill``,
+       ``throughput``, ``throughput_random_dest``
    * - A tag compare of 17 unwake tags in front of select made the
        wakeup-select loop about 32 gate levels.
      - timing

@@ -271,14 +271,14 @@ its reason.
   lines are gone (m08 among them) have not been marked removed and replaced by
   new draws yet. On the earlier scheduler, m08 survived its listed test and was
   killed by `guard_unsettled_source default rowan`.
-- `make coverage` fails after the repair and arbitration changes of this
-  release, because no test kills a load for its write slot any more
-  (`kill_cg` bin `write_x_load`, hit in earlier runs by the tests on
-  t1b4). Lines (98.9%) and branches (98.5%) stay above their limits, and the
-  other 50 cover points are hit. Whether the arbitration can still kill a load
-  for its write slot has not been checked, so neither a directed case nor an
-  exclusion has been added. This run covered the default and t1b4 tests only,
-  on the design before the scheduler changes merged last.
+- The full `make coverage` has not been rerun since the repair and
+  arbitration changes of this release. Its last run failed because no test
+  killed a load for its write slot (`kill_cg` bin `write_x_load`), while lines
+  (98.9%) and branches (98.5%) stayed above their limits and the other 50
+  cover points were hit. The directed test `load_write_kill` was added for
+  that bin. It lines up two or three fills and earlier loads in one bank so
+  that both write cycles of a load are full, and it hits the bin once on t1b4
+  and once on the default build. Only those two runs were made with coverage.
 - CI with all six stages aims at half an hour and has not been timed on an
   idle machine. The last full `bash .ci/run --jobs 2`, before this release and
   with coverage on all seven builds, took 5,176 s and 6,841 processor seconds
