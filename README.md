@@ -71,7 +71,8 @@ layout in [syn/README.rst](syn/README.rst).
 | `make formal` | SymbiYosys proofs at the proof build (outside CI) |
 | `make synth` | full default build through OpenROAD flow synthesis and slow-corner timing (outside CI) |
 | `make synth UNIT=pyr_sched` | one unit alone at full default parameters, timed against the unit budgets of `syn/unit.sdc` (outside CI) |
-| `make pnr` | reduced-size layout through routing at both corners, with the gate-level checks (outside CI) |
+| `make pnr` | reduced-size layout of the block through routing at both corners, with the gate-level checks (outside CI) |
+| `make pnr UNIT=pyr_arb_fill` | one unit laid out at full default parameters with the unit budgets of `syn/unit.sdc` (outside CI) |
 
 CI runs `bash .ci/run`, which checks the tools and runs `make lint`, then
 `make test` with `make elab` beside it. The test command is `make test`.
@@ -125,11 +126,22 @@ yet deliver. The full block has not been synthesized with this scheduler.
 `make elab` on the default build went from 858 s to 229 s with the per-entry
 generate blocks of the scheduler (both on a loaded machine).
 
-The first reduced-size layout (`make pnr`, 2 threads, 128 registers, 4 banks
-of 1R1W, 2-wide issue, 32-bit data, 8-entry queue, 40,299 cells after
-synthesis, scheduler before this release) reached global routing with a worst
-setup slack of -1.34 ps at the slow corner. Its detailed routing was stopped
-at 60% and has no result.
+Layout at 384 MHz, routed, with parasitics extracted from the wires (commit
+0815abd, whose RTL is that of this release):
+
+| Run | Cells after synthesis, after routing | Cell area | WC setup, hold | BC setup, hold | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- |
+| `make pnr UNIT=pyr_arb_fill` | 1,129, 1,294 | 170.9 um2 | +306.3 ps, +25.1 ps | +429.7 ps, +25.3 ps | 0 | 0 |
+| `make pnr UNIT=pyr_repair` | 1,933, 3,139 | 353.4 um2 | -730.3 ps, +17.6 ps | -414.1 ps, +18.3 ps | 0 | 0 |
+
+The worst path of `pyr_repair` runs from `s_flush_rob` to `bcast_cancel`, as
+in its synthesis. `pyr_bank_ram` and `pyr_arb`, the other units under 40,000
+cells at default size, have not been laid out.
+
+The reduced build of `make pnr` (its parameters are listed under Layout in
+Synthesis and layout) synthesizes to 39,620 cells (5,580 um2) on this
+release, and its netlist passes both gate-level tests, `reset` from X and
+`directed`.
 
 `make formal` runs the SymbiYosys tasks of `formal/pyr.sby` at the proof build
 (2 banks, 8-entry queue, `ROB_BITS` 3). In its last run, before this release,
@@ -161,10 +173,13 @@ its reason.
   read stage, the write lane ranking and the fill path have not been timed
   after their changes, and the whole block has not been synthesized with this
   scheduler.
-- `make pnr` has not completed a layout. The only run, on the earlier
-  scheduler, reached global routing at -1.34 ps of setup slack and was
-  stopped in detailed routing. No hold slack, DRC count or gate-level result
-  exists for it.
+- `make pnr` has not completed a layout of the block. The run on this
+  release was still placing and routing when these results were written, so
+  the block has no routed slack, DRC count or unrouted net count yet. An
+  earlier run, on the earlier scheduler at 45% utilization, was left with
+  about 2,000 violations after three detailed routing passes and was stopped.
+- `pyr_repair` laid out alone at default size misses setup by 730 ps at the
+  slow corner, on the same flush path as in its synthesis.
 - `make coverage` does not exist, and `make formal` and `make mutants` are not
   part of CI. Neither has been run on this release, and the proof harness
   does not yet drive the new `s_fill_dest_valid` input. The formal proofs are
