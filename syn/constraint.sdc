@@ -4,6 +4,20 @@ set clk_period 2604
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
+# Clock of the neighbouring registers
+# Registers outside the block hang on the same clock tree as those inside,
+# so port delays are counted from a virtual clock that reaches them with the
+# insertion delay of this block's tree. Counted from the clock port instead,
+# every input carries the whole insertion delay as a hold violation and as
+# setup credit once the tree is built. The reduced layout's tree reaches its
+# flops after 215 ps at the fast corner to 355 ps at the slow corner, and
+# 280 ps is taken for both. The real clock carries the same latency until the
+# tree replaces it, so timing before the tree is unchanged.
+set clk_insertion 280
+create_clock -name clk_io -period $clk_period
+set_clock_latency -source $clk_insertion [get_clocks clk_io]
+set_clock_latency $clk_insertion [get_clocks clk]
+
 # Budget a group of ports
 # Delays are given as fractions of the period. A port of the group that the
 # current design lacks is skipped, so a unit run reads the same file.
@@ -13,15 +27,15 @@ proc port_budget {direction fraction_max fraction_min patterns} {
   if {[llength $ports] == 0} {
     return
   }
-  set period [get_property [get_clocks clk] period]
+  set period [get_property [get_clocks clk_io] period]
   set delay_max [expr {$period * $fraction_max}]
   set delay_min [expr {$period * $fraction_min}]
   if {$direction eq "in"} {
-    set_input_delay -max $delay_max -clock clk $ports
-    set_input_delay -min $delay_min -clock clk $ports
+    set_input_delay -max $delay_max -clock clk_io $ports
+    set_input_delay -min $delay_min -clock clk_io $ports
   } else {
-    set_output_delay -max $delay_max -clock clk $ports
-    set_output_delay -min $delay_min -clock clk $ports
+    set_output_delay -max $delay_max -clock clk_io $ports
+    set_output_delay -min $delay_min -clock clk_io $ports
   }
   foreach port $ports {
     set ::block_budget([get_full_name $port]) $direction
