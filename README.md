@@ -114,6 +114,9 @@ Timing at 384 MHz (2,604 ps, slow corner, before placement):
 
 | Run | Cells | Worst setup slack | Note |
 | --- | --- | --- | --- |
+| `make synth`, full block with this scheduler | 944,572 | -598.3 ps | `s_flush_rob` through the flush compare of `pyr_repair` into the speculation bits of `pyr_sched_wake` |
+| the netlist of the same run, register to register only | | +80.8 ps | `u_arb` ROB id through `pyr_repair` into the same speculation bits |
+| the netlist of the same run, from inputs other than `s_flush_*` | | -206.5 ps | into the queue port counts (`u_iq/port_count`), and -166.7 ps from `s_disp_valid` into the thread bits of the age matrix |
 | full block with the earlier scheduler (`syn/synth.sh`, which `make synth` now runs) | 961,000 | -1,374 ps | wakeup-select loop from `s_flush_rob` into the source ready bits |
 | `make synth UNIT=pyr_sched`, this scheduler (age matrix 85,883, broadcast 51,443, wake 63,115) | 253,974 | -266 ps | dispatch port binding (`port_count`, `s_flush_rob` to `disp_port`) |
 | the same run, every path but the binding | | +213 ps | source ready bits (+237 ps) and speculation bits (+213 ps) from `wake_withdraw` |
@@ -122,7 +125,10 @@ Timing at 384 MHz (2,604 ps, slow corner, before placement):
 
 The unit run takes the repair outputs (`wake_withdraw`, `spec_miss` and the
 kill vectors) as arriving at 25% of the period, which `pyr_repair` does not
-yet deliver. The full block has not been synthesized with this scheduler.
+yet deliver. The full block run (TNS -1,837,964 ps) was made on the RTL of this
+release (5e53a9b, with the fill destination budget of 04ee4b5 in its
+constraints), and its register file takes 517,310 cells, the scheduler
+253,188 and the queue 87,942. Outputs meet their budgets with 913 ps to spare.
 `make elab` on the default build went from 858 s to 229 s with the per-entry
 generate blocks of the scheduler (both on a loaded machine).
 
@@ -171,8 +177,10 @@ its reason.
   read-stage registers, and `pyr_repair` by 793 ps from `s_flush_rob` into its
   kill and withdrawal outputs. `pyr_iq` (-248 ps in the last full run), the
   read stage, the write lane ranking and the fill path have not been timed
-  after their changes, and the whole block has not been synthesized with this
-  scheduler.
+  after their changes. The whole block misses by 598 ps (`make synth`), from
+  `s_flush_rob` into the speculation bits of the wakeup logic, by 207 ps from
+  other inputs into the queue port counts, and by 167 ps from `s_disp_valid`
+  into the age matrix.
 - `make pnr` has not completed a layout of the block. The run on this
   release was still placing and routing when these results were written, so
   the block has no routed slack, DRC count or unrouted net count yet. An
