@@ -31,8 +31,8 @@ export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.45
 
 # Keep one free site on each side of every cell in detailed placement. Most
-# of those violations were M1 and M2 spacing and end-of-line keep-outs
-# between the pins of abutting cells.
+# of those violations were M1 and M2 spacing and end-of-line keep-outs near
+# cell pins.
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 
 # Repair setup and hold to 10 ps of slack in clock tree synthesis and global

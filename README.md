@@ -239,7 +239,19 @@ cells at default size, have not been laid out.
 
 The reduced build of `make pnr` (its parameters are listed under Layout in
 Synthesis and layout) synthesizes to 39,620 cells (5,580 um2) at 0815abd, and
-its netlist passes both gate-level tests, `reset` from X and `directed`.
+its netlist passes both gate-level tests, `reset` from X and `directed`. Its
+layout reached global routing with +8.86 ps of setup slack (WC) and +11.32 ps
+of hold slack (BC) and no violating endpoint, against the constraints of
+0815abd, which count port delays from the clock port. The first detailed
+routing pass left 12,460 violations (13,992 in the earlier run at 45%
+utilization without padding), mostly end-of-line keep-outs on M2, and the
+second was at 7,070 after 60% of the die. The run had not finished when these
+results were written. On the frozen RTL (7b47f11) the synthesis step of
+`make pnr`, run alone, gives 40,109 cells, and both gate-level tests pass on
+that netlist too.
+
+No layout has been run with the present block constraints, which count port
+delays from a virtual clock with the tree's insertion delay.
 
 `make formal` runs the seven SymbiYosys tasks of `formal/pyr.sby` at the proof
 build (2 threads, 2 banks of 1R1W, 8-entry queue, `GUARD_WAIT` 16,
@@ -283,10 +295,21 @@ its reason.
   logic, by 207 ps from other inputs into the queue port counts, and by 167 ps
   from `s_disp_valid` into the age matrix.
 - `make pnr` has not completed a layout of the block. The run on the RTL of
-  04ee4b5 was still routing when these results were written, so the block has
-  no routed slack, DRC count or unrouted net count yet. An earlier run, on the
-  earlier scheduler at 45% utilization, was left with about 2,000 violations
-  after three detailed routing passes and was stopped.
+  04ee4b5 was still in its second detailed routing pass when these results
+  were written, so the block has no routed slack, DRC count or unrouted net
+  count yet. An earlier run, on the earlier scheduler at 45% utilization, was
+  left with about 2,000 violations after three detailed routing passes and was
+  stopped.
+- The reduced build is 109 cells over the 40,000 aimed for on the frozen RTL
+  (40,109 cells), after the repair and datapath changes. No legal size left
+  brings it under while keeping every feature and the two threads of the
+  gate-level program.
+- A timing check of that run's clock-tree database under the present block
+  constraints found the flush inputs short of setup at the slow corner. Most
+  of the shortfall is hold buffers that the earlier constraints put on
+  `s_flush_rob`, and without them the path is close to zero slack. It is the
+  path from `s_flush_rob` through the flush compare into the wakeup
+  speculation bits that misses by 598 ps at full size.
 - `pyr_repair` of 04ee4b5 laid out alone at default size misses setup by
   730 ps at the slow corner, on the same flush path as in its synthesis.
 - The formal proofs hold at the proof build only, and they check control,
