@@ -38,7 +38,10 @@ if {[array exists ::unit_budget_report]} {
 # printed as they are and not passed through format_time.
 puts $report "wns [format %.1f [sta::worst_slack -max]]"
 puts $report "tns [format %.1f [sta::total_negative_slack -max]]"
-foreach path [find_timing_paths -path_delay max -group_path_count 10 -sort_by_slack] {
+# Take the ten worst over both path groups, because ports are timed on the
+# virtual clock and registers on the real one.
+set paths [find_timing_paths -path_delay max -group_path_count 10 -sort_by_slack]
+foreach path [lrange $paths 0 9] {
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
   puts $report "path [format %.1f [get_property $path slack]] $start $end"
