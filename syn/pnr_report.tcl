@@ -2,7 +2,7 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 5_route.odb 5_route.sdc
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk]
 
 # Extract parasitics from the routed wires
 define_process_corner -ext_model_index 0 X
