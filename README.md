@@ -233,6 +233,13 @@ of this release):
 | `make pnr UNIT=pyr_arb_fill` | 1,129, 1,294 | 170.9 um2 | +306.3 ps, +25.1 ps | +429.7 ps, +25.3 ps | 0 | 0 |
 | `make pnr UNIT=pyr_repair` | 1,933, 3,139 | 353.4 um2 | -730.3 ps, +17.6 ps | -414.1 ps, +18.3 ps | 0 | 0 |
 
+With the present block constraints and the frozen RTL (commit e1ffd29),
+`make pnr UNIT=pyr_arb_fill` gives 810 cells after synthesis and 890 after
+routing (142.1 um2), +35.3 ps setup and +67.1 ps hold at WC, +219.6 ps setup
+and -5.1 ps hold at BC, no DRC violation and no unrouted net. The hold miss is
+on `s_fill_ready`, a block port that the unit's own short tree (53 ps) drives
+against the block tree's 280 ps.
+
 The worst path of `pyr_repair` runs from `s_flush_rob` to `bcast_cancel`, as
 in its synthesis. `pyr_bank_ram` and `pyr_arb`, the other units under 40,000
 cells at default size, have not been laid out.
@@ -245,8 +252,11 @@ of hold slack (BC) and no violating endpoint, against the constraints of
 0815abd, which count port delays from the clock port. The first detailed
 routing pass left 12,460 violations (13,992 in the earlier run at 45%
 utilization without padding), mostly end-of-line keep-outs on M2, and the
-second was at 7,070 after 60% of the die. The run had not finished when these
-results were written. On the frozen RTL (7b47f11) the synthesis step of
+second was at 4,499 after 90% of the die when the kernel stopped the router
+for lack of memory (14.7 GB resident with four threads, beside other jobs).
+A second run, on the frozen RTL with the present constraints and three router
+threads (commit e1ffd29), had passed synthesis and both gate-level tests and
+had not finished when these results were written. On the frozen RTL (7b47f11) the synthesis step of
 `make pnr`, run alone, gives 40,109 cells, and both gate-level tests pass on
 that netlist too.
 
@@ -294,12 +304,17 @@ its reason.
   (`make synth`), from `s_flush_rob` into the speculation bits of the wakeup
   logic, by 207 ps from other inputs into the queue port counts, and by 167 ps
   from `s_disp_valid` into the age matrix.
-- `make pnr` has not completed a layout of the block. The run on the RTL of
-  04ee4b5 was still in its second detailed routing pass when these results
-  were written, so the block has no routed slack, DRC count or unrouted net
-  count yet. An earlier run, on the earlier scheduler at 45% utilization, was
+- `make pnr` has not completed a layout of the block, so the block has no
+  routed slack, DRC count or unrouted net count. The run on the RTL of 04ee4b5
+  ran out of memory in its second detailed routing pass, with 4,499 violations
+  left, and the run on the frozen RTL had not finished when these results were
+  written. An earlier run, on the earlier scheduler at 45% utilization, was
   left with about 2,000 violations after three detailed routing passes and was
-  stopped.
+  stopped. The detailed router needs about 15 GB with four threads.
+- A unit laid out alone misses hold on block outputs whose clock tree is much
+  shorter than the block's, because the block constraints place the outside
+  registers at the block tree's 280 ps. `make pnr UNIT=pyr_arb_fill` misses by
+  5.1 ps at BC on `s_fill_ready`.
 - The reduced build is 109 cells over the 40,000 aimed for on the frozen RTL
   (40,109 cells), after the repair and datapath changes. No legal size left
   brings it under while keeping every feature and the two threads of the
