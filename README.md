@@ -246,22 +246,21 @@ cells at default size, have not been laid out.
 
 The reduced build of `make pnr` (its parameters are listed under Layout in
 Synthesis and layout) synthesizes to 39,620 cells (5,580 um2) at 0815abd, and
-its netlist passes both gate-level tests, `reset` from X and `directed`. Its
-layout reached global routing with +8.86 ps of setup slack (WC) and +11.32 ps
-of hold slack (BC) and no violating endpoint, against the constraints of
-0815abd, which count port delays from the clock port. The first detailed
-routing pass left 12,460 violations (13,992 in the earlier run at 45%
-utilization without padding), mostly end-of-line keep-outs on M2, and the
-second was at 4,499 after 90% of the die when the kernel stopped the router
-for lack of memory (14.7 GB resident with four threads, beside other jobs).
-A second run, on the frozen RTL with the present constraints and three router
-threads (commit e1ffd29), had passed synthesis and both gate-level tests and
-had not finished when these results were written. On the frozen RTL (7b47f11) the synthesis step of
+its netlist passes both gate-level tests, `reset` from X and `directed`. No
+layout of the block completed. The run at 0815abd reached global routing with
+42,638 cells (5,874.5 um2, 37.2% of the core) and no violating endpoint, the
+worst setup slack +8.86 ps (WC) and the worst hold slack +11.32 ps (BC). Its
+first detailed routing pass left 12,460 violations (13,992 in the earlier run
+at 45% utilization without padding), mostly end-of-line keep-outs on M2. The
+second pass was at 4,499 after 90% of the die when the kernel stopped the
+router for lack of memory (14.7 GB resident with four threads, beside the
+final CI run). Those figures are against the constraints of 0815abd, which
+count port delays from the clock port. A second run with the present
+constraints on the frozen RTL (commit e1ffd29) passed synthesis and both
+gate-level tests and was stopped in clock tree synthesis, because it could not
+finish in the time left. On the frozen RTL (7b47f11) the synthesis step of
 `make pnr`, run alone, gives 40,109 cells, and both gate-level tests pass on
-that netlist too.
-
-No layout has been run with the present block constraints, which count port
-delays from a virtual clock with the tree's insertion delay.
+that netlist.
 
 `make formal` runs the seven SymbiYosys tasks of `formal/pyr.sby` at the proof
 build (2 threads, 2 banks of 1R1W, 8-entry queue, `GUARD_WAIT` 16,
@@ -306,11 +305,9 @@ its reason.
   from `s_disp_valid` into the age matrix.
 - `make pnr` has not completed a layout of the block, so the block has no
   routed slack, DRC count or unrouted net count. The run on the RTL of 04ee4b5
-  ran out of memory in its second detailed routing pass, with 4,499 violations
-  left, and the run on the frozen RTL had not finished when these results were
-  written. An earlier run, on the earlier scheduler at 45% utilization, was
-  left with about 2,000 violations after three detailed routing passes and was
-  stopped. The detailed router needs about 15 GB with four threads.
+  ran out of memory in its second detailed routing pass with 4,499 violations
+  left, and the run on the frozen RTL was stopped for lack of time. The
+  detailed router needs about 15 GB with four threads.
 - A unit laid out alone misses hold on block outputs whose clock tree is much
   shorter than the block's, because the block constraints place the outside
   registers at the block tree's 280 ps. `make pnr UNIT=pyr_arb_fill` misses by
