@@ -248,8 +248,9 @@ The reduced build of `make pnr` (its parameters are listed under Layout in
 Synthesis and layout) synthesizes to 39,620 cells (5,580 um2) at 0815abd, and
 its netlist passes both gate-level tests, `reset` from X and `directed`. No
 layout of the block completed. The run at 0815abd reached global routing with
-42,638 instances with tap cells (5,874.5 um2, 37.2% of the core), no violating endpoint, the
-worst setup slack +8.86 ps (WC) and the worst hold slack +11.32 ps (BC). Its
+42,638 instances including tap cells (5,874.5 um2, 37.2% of the core), no
+violating endpoint, a worst setup slack of +8.86 ps (WC) and a worst hold
+slack of +11.32 ps (BC). Its
 first detailed routing pass left 12,460 violations (13,992 in the earlier run
 at 45% utilization without padding), mostly end-of-line keep-outs on M2. The
 second pass was at 4,499 after 90% of the die when the kernel stopped the
