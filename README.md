@@ -72,7 +72,8 @@ layout in [syn/README.rst](syn/README.rst).
 | `make formal` | SymbiYosys proofs at the proof build |
 | `make synth` | full default build through OpenROAD flow synthesis and slow-corner timing (outside CI) |
 | `make synth UNIT=pyr_sched` | one unit alone at full default parameters, timed against the unit budgets of `syn/unit.sdc` (outside CI) |
-| `make pnr` | reduced-size layout through routing at both corners, with the gate-level checks (outside CI) |
+| `make pnr` | reduced-size layout of the block through routing at both corners, with the gate-level checks (outside CI) |
+| `make pnr UNIT=pyr_arb_fill` | one unit laid out at full default parameters with the unit budgets of `syn/unit.sdc` (outside CI) |
 
 The test command is `make test`. The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
 (t1b4), two threads on 8 banks of 2R2W with a 4-wide issue (t2b8), six threads
@@ -200,6 +201,9 @@ Timing at 384 MHz (2,604 ps, slow corner, before placement):
 
 | Run | Cells | Worst setup slack | Note |
 | --- | --- | --- | --- |
+| `make synth`, full block, RTL of 04ee4b5 | 944,572 | -598.3 ps | `s_flush_rob` through the flush compare of `pyr_repair` into the speculation bits of `pyr_sched_wake` |
+| the netlist of the same run, register to register only | | +80.8 ps | `u_arb` ROB id through `pyr_repair` into the same speculation bits |
+| the netlist of the same run, from inputs other than `s_flush_*` | | -206.5 ps | into the queue port counts (`u_iq/port_count`), and -166.7 ps from `s_disp_valid` into the thread bits of the age matrix |
 | full block with the earlier scheduler (`syn/synth.sh`, which `make synth` now runs) | 961,000 | -1,374 ps | wakeup-select loop from `s_flush_rob` into the source ready bits |
 | `make synth UNIT=pyr_sched`, this scheduler (age matrix 85,883, broadcast 51,443, wake 63,115) | 253,974 | -266 ps | dispatch port binding (`port_count`, `s_flush_rob` to `disp_port`) |
 | the same run, every path but the binding | | +213 ps | source ready bits (+237 ps) and speculation bits (+213 ps) from `wake_withdraw` |
@@ -212,15 +216,52 @@ The unit run takes the repair outputs (`wake_withdraw`, `spec_miss` and the
 kill vectors) as arriving at 25% of the period. `pyr_repair` no longer looks
 at the flush for them, but its inputs from the issue-group and read-stage
 registers arrive at 20%, so every path through it has at most 130 ps. The
-full block has not been synthesized with this scheduler.
+full-block run (TNS -1,837,964 ps) was made on the RTL of 04ee4b5, before the
+repair and datapath changes of this release, and its register file takes
+517,310 cells, the scheduler 253,188 and the queue 87,942. Outputs meet their
+budgets with 913 ps to spare. The full block has not been synthesized with
+the repair and datapath changes.
 `make elab` on the default build went from 858 s to 229 s with the per-entry
 generate blocks of the scheduler (both on a loaded machine).
 
-The first reduced-size layout (`make pnr`, 2 threads, 128 registers, 4 banks
-of 1R1W, 2-wide issue, 32-bit data, 8-entry queue, 40,299 cells after
-synthesis, scheduler before this release) reached global routing with a worst
-setup slack of -1.34 ps at the slow corner. Its detailed routing was stopped
-at 60% and has no result.
+Layout at 384 MHz, routed, with parasitics extracted from the wires (commit
+0815abd, whose RTL is that of 04ee4b5, before the repair and datapath changes
+of this release):
+
+| Run | Cells after synthesis, after routing | Cell area | WC setup, hold | BC setup, hold | DRC | Unrouted |
+| --- | --- | --- | --- | --- | --- | --- |
+| `make pnr UNIT=pyr_arb_fill` | 1,129, 1,294 | 170.9 um2 | +306.3 ps, +25.1 ps | +429.7 ps, +25.3 ps | 0 | 0 |
+| `make pnr UNIT=pyr_repair` | 1,933, 3,139 | 353.4 um2 | -730.3 ps, +17.6 ps | -414.1 ps, +18.3 ps | 0 | 0 |
+
+With the present block constraints and the frozen RTL (commit e1ffd29),
+`make pnr UNIT=pyr_arb_fill` gives 810 cells after synthesis and 890 after
+routing (142.1 um2), +35.3 ps setup and +67.1 ps hold at WC, +219.6 ps setup
+and -5.1 ps hold at BC, no DRC violation and no unrouted net. The hold miss is
+on `s_fill_ready`, a block port that the unit's own short tree (53 ps) drives
+against the block tree's 280 ps.
+
+The worst path of `pyr_repair` runs from `s_flush_rob` to `bcast_cancel`, as
+in its synthesis. `pyr_bank_ram` and `pyr_arb`, the other units under 40,000
+cells at default size, have not been laid out.
+
+The reduced build of `make pnr` (its parameters are listed under Layout in
+Synthesis and layout) synthesizes to 39,620 cells (5,580 um2) at 0815abd, and
+its netlist passes both gate-level tests, `reset` from X and `directed`. No
+layout of the block completed. The run at 0815abd reached global routing with
+42,638 instances including tap cells (5,874.5 um2, 37.2% of the core), no
+violating endpoint, a worst setup slack of +8.86 ps (WC) and a worst hold
+slack of +11.32 ps (BC). Its
+first detailed routing pass left 12,460 violations (13,992 in the earlier run
+at 45% utilization without padding), mostly end-of-line keep-outs on M2. The
+second pass was at 4,499 after 90% of the die when the kernel stopped the
+router for lack of memory (14.7 GB resident with four threads, beside the
+final CI run). Those figures are against the constraints of 0815abd, which
+count port delays from the clock port. A second run with the present
+constraints on the frozen RTL (commit e1ffd29) passed synthesis and both
+gate-level tests and was stopped in clock tree synthesis, because it could not
+finish in the time left. On the frozen RTL (7b47f11) the synthesis step of
+`make pnr`, run alone, gives 40,109 cells, and both gate-level tests pass on
+that netlist.
 
 `make formal` runs the seven SymbiYosys tasks of `formal/pyr.sby` at the proof
 build (2 threads, 2 banks of 1R1W, 8-entry queue, `GUARD_WAIT` 16,
@@ -265,12 +306,31 @@ its reason.
   both from `s_flush_rob` through the flush compare of the dispatch slots, and
   `pyr_arb` misses by 208 ps from `ar_flush` into its read-stage registers.
   The read stage, the write lane ranking and the fill path have not been timed
-  after their changes, and the whole block has not been synthesized with this
-  scheduler.
-- `make pnr` has not completed a layout. The only run, on the earlier
-  scheduler, reached global routing at -1.34 ps of setup slack and was
-  stopped in detailed routing. No hold slack, DRC count or gate-level result
-  exists for it.
+  after their changes. The whole block on the RTL of 04ee4b5 misses by 598 ps
+  (`make synth`), from `s_flush_rob` into the speculation bits of the wakeup
+  logic, by 207 ps from other inputs into the queue port counts, and by 167 ps
+  from `s_disp_valid` into the age matrix.
+- `make pnr` has not completed a layout of the block, so the block has no
+  routed slack, DRC count or unrouted net count. The run on the RTL of 04ee4b5
+  ran out of memory in its second detailed routing pass with 4,499 violations
+  left, and the run on the frozen RTL was stopped for lack of time. The
+  detailed router needs about 15 GB with four threads.
+- A unit laid out alone misses hold on block outputs whose clock tree is much
+  shorter than the block's, because the block constraints place the outside
+  registers at the block tree's 280 ps. `make pnr UNIT=pyr_arb_fill` misses by
+  5.1 ps at BC on `s_fill_ready`.
+- The reduced build is 109 cells over the 40,000 aimed for on the frozen RTL
+  (40,109 cells), after the repair and datapath changes. No legal size left
+  brings it under while keeping every feature and the two threads of the
+  gate-level program.
+- A timing check of that run's clock-tree database under the present block
+  constraints found the flush inputs short of setup at the slow corner. Most
+  of the shortfall is hold buffers that the earlier constraints put on
+  `s_flush_rob`, and without them the path is close to zero slack. It is the
+  path from `s_flush_rob` through the flush compare into the wakeup
+  speculation bits that misses by 598 ps at full size.
+- `pyr_repair` of 04ee4b5 laid out alone at default size misses setup by
+  730 ps at the slow corner, on the same flush path as in its synthesis.
 - The formal proofs hold at the proof build only, and they check control,
   never data values.
 - A mutant build recompiles only the C++ files that the fault changes, except
