@@ -97,8 +97,8 @@ module pyr_sched_guard #(
       kills_next[t*KILL_BITS+:KILL_BITS] = kills_reg[t*KILL_BITS+:KILL_BITS];
       wait_next[t*WAIT_BITS+:WAIT_BITS] = wait_reg[t*WAIT_BITS+:WAIT_BITS];
       request[t] = watch_valid_reg[t] & ~entry_leave[watch_entry_reg[t*ENTRY_BITS+:ENTRY_BITS]]
-          & ((kills_reg[t*KILL_BITS+:KILL_BITS] >= GUARD_KILLS)
-          | (wait_reg[t*WAIT_BITS+:WAIT_BITS] >= GUARD_WAIT));
+          & ((kills_reg[t*KILL_BITS+:KILL_BITS] >= GUARD_KILLS[KILL_BITS-1:0])
+          | (wait_reg[t*WAIT_BITS+:WAIT_BITS] >= GUARD_WAIT[WAIT_BITS-1:0]));
       if (watch_valid_next[t] != watch_valid_reg[t]
           || watch_entry_next[t*ENTRY_BITS+:ENTRY_BITS] != watch_entry_reg[t*ENTRY_BITS+:ENTRY_BITS]
           || (drop && thread_reg == t[THREAD_BITS-1:0])) begin
@@ -106,10 +106,10 @@ module pyr_sched_guard #(
         wait_next[t*WAIT_BITS+:WAIT_BITS]  = {WAIT_BITS{1'b0}};
       end else if (!active_reg && watch_valid_reg[t]) begin
         if (entry_killed[watch_entry_reg[t*ENTRY_BITS+:ENTRY_BITS]]
-            && kills_reg[t*KILL_BITS+:KILL_BITS] < GUARD_KILLS) begin
+            && kills_reg[t*KILL_BITS+:KILL_BITS] < GUARD_KILLS[KILL_BITS-1:0]) begin
           kills_next[t*KILL_BITS+:KILL_BITS] = kills_reg[t*KILL_BITS+:KILL_BITS] + 1'b1;
         end
-        if (wait_reg[t*WAIT_BITS+:WAIT_BITS] < GUARD_WAIT) begin
+        if (wait_reg[t*WAIT_BITS+:WAIT_BITS] < GUARD_WAIT[WAIT_BITS-1:0]) begin
           wait_next[t*WAIT_BITS+:WAIT_BITS] = wait_reg[t*WAIT_BITS+:WAIT_BITS] + 1'b1;
         end
       end
