@@ -97,8 +97,8 @@ default build unless a build is named.
        is caught from a registered copy a cycle later.
      - ``alu_chain_kill`` for the withdrawal by lane and age,
        ``kill_dispatch_match`` for the registered copy. The loop path itself is
-       seen only by ``syn/synth.sh``, which runs outside CI and has not
-       completed at full size.
+       timed by ``make synth UNIT=pyr_sched`` and ``make synth``, outside CI
+       (README, Timing before placement).
    * - Guard counters kept running during other threads' guards, and a cycle
        count alone fired on ordinary port queueing.
      - target
@@ -110,8 +110,10 @@ default build unless a build is named.
      - minor
      - Units under 40,000 cells are laid out at default size, the block at a
        reduced size, and full-size synthesis keeps a stated slack margin.
-     - No test, because this is a rule of the flow. ``syn/synth.sh`` runs
-       outside CI, and layout has not been run.
+     - No test, because this is a rule of the flow. ``make synth`` and
+       ``make pnr`` run outside CI. ``make pnr UNIT=`` has laid out
+       ``pyr_arb_fill`` and ``pyr_repair`` at default size, and no layout of
+       the block has completed (README, Layout).
    * - A non-load class of latency 5 or 6 would set the scoreboard before its
        own broadcast.
      - data corruption

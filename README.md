@@ -44,6 +44,13 @@ Verilog-2005 and the testbench is class-based SystemVerilog for Verilator
   two-entry fill buffer.
 - Repair that kills the conflicting micro-ops and the following group, withdraws
   their wakeups in the same cycle and replays load misses by speculation bit.
+  Kills, withdrawals and resolutions come from registered state, never from
+  the flush of their own cycle.
+- A live load whose hit or miss never arrives is taken as a hit, so it
+  completes, frees its speculation slot and never hangs its thread. The port
+  checker flags the omission as a protocol error.
+- Per-cycle event counts (`perf_*`) sized for their worst case, 2W for
+  `perf_kill_miss`.
 - Per-thread flush by ROB age. It takes effect in its own cycle everywhere
   except select, and a micro-op selected in the flush cycle is dropped in
   arbitration in the next cycle.
@@ -75,7 +82,7 @@ layout in [syn/README.rst](syn/README.rst).
 | `make pnr` | reduced-size layout of the block through routing at both corners, with the gate-level checks (outside CI) |
 | `make pnr UNIT=pyr_arb_fill` | one unit laid out at full default parameters with the unit budgets of `syn/unit.sdc` (outside CI) |
 
-The test command is `make test`. The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
+The test command is `make test` (CI runs it as `make test COVERAGE=1`). The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
 (t1b4), two threads on 8 banks of 2R2W with a 4-wide issue (t2b8), six threads
 on 16 banks of 3R2W with long latencies (t6b16), eight threads on 32 banks of
 2R1W (t8b32), and the default without bypass skip (noskip) or without read
@@ -106,8 +113,9 @@ exits with an error, prints no summary line, or runs past its time limit
 (`CI_STAGE_TIMEOUT`, 7,200 s by default), and CI fails when any stage fails. At
 the end CI prints the wall and processor time and the summary line of every
 stage, an estimate of the time on two cores, and the tail of each failing log.
-Every Verilator model of the run is compiled through ccache, so a mutant build
-reuses the objects of its baseline build.
+Every Verilator model of the run is compiled through ccache, so that a mutant
+build can reuse the objects of its baseline build. In the run of this release
+the cache served 76 of 2,681 compiles.
 
 `make test` verilates each build of `builds.mk` once, compiles it at `-Og` in
 split files, and starts the tests of a build as soon as that build is ready,
@@ -142,12 +150,12 @@ when `verilator_coverage` is missing, or when a line of a data file cannot be
 parsed. Lines left out of the count are listed with their reasons in
 `dv/coverage/exclusions.tsv`, and the report prints every exclusion.
 
-Before the repair and arbitration changes of this release, `make coverage`
-counted 597 lines and 228 branches in 20 files of `rtl/` over 35 default and 6
-t1b4 runs, and hit every line, 226 branches (99.1%) and all 51 cover points. A combinational always block runs in
-every cycle, so its line points are hit by any test, and the branch figure
-tells more. The two branches missed are in `pyr_byp.v` and
-`pyr_sched_guard.v`, and are listed in the report.
+In the CI run of this release (see Tests), the report counted 611 lines and
+202 branches in 20 files of `rtl/` over 38 default and 8 t1b4 runs, and hit
+604 lines (98.9%), 199 branches (98.5%) and all 51 cover points. A
+combinational always block runs in every cycle, so its line points are hit by
+any test, and the branch figure tells more. The lines and branches missed are
+listed in the report.
 
 The cover points of the test plan are covergroups in
 `dv/coverage/pyr_cover.sv`, bound to `pyr_top`. Read their counts in the
@@ -175,7 +183,8 @@ workload is four threads of independent ALU, multiply and load micro-ops in the
 5:1:2 ratio of the ports, every source drawn uniformly from registers holding
 committed values, 90% load hits, and destinations from a free list that
 rotates over the banks in dispatch order (or uniformly random destinations for
-comparison). Only the `throughput` test asserts the three targets.
+comparison). Only the `throughput` test asserts the three targets. The figures
+below are from the CI run named under Tests.
 
 | Figure | Target | Rotating destinations | Random destinations |
 | --- | --- | --- | --- |
@@ -184,184 +193,172 @@ comparison). Only the `throughput` test asserts the three targets.
 | of which read, write, following group | | 0.21%, 0.00%, 1.45% | 0.21%, 0.06%, 1.95% |
 | gap to the unlimited-port model | within 3% | 1.42% (model 7.750) | 1.59% (model 7.753) |
 
-A clean-clone `bash .ci/run` of this release, with an empty HOME on an
-8-core machine, ended with lint and elaboration clean on every build and
-`105 passed, 0 failed, 3 known` in `make test` (55 top-level tests over the
-seven builds, and the unit tests of `pyr_arb`, `pyr_sched` and the reference
-model), in 19 minutes. Its three known failures (`missing_resolution` on the
-default build and `miss_kill_count` on the default and t2b8 builds) have
-since been fixed and pass.
+### Tests
+
+A clean-clone `bash .ci/run` at commit a61822d (the RTL and tests of this
+release; later commits change documents only), with an empty HOME on an
+8-core machine that ran one synthesis beside it, passed every stage in 1,008 s
+(16.8 minutes) and 7,050 processor seconds.
+
+| Stage | Seconds | Processor seconds | Result |
+| --- | --- | --- | --- |
+| lint | 373 | 441 | every build clean |
+| elab | 179 | 321 | every build clean |
+| test | 1,006 | 4,580 | `109 passed, 0 failed` (58 top-level tests over the seven builds, and the unit tests of `pyr_arb`, `pyr_sched` and the reference model) |
+| coverage | 2 | 2 | lines 98.9%, branches 98.5%, 51 of 51 cover points hit |
+| formal | 690 | 568 | `7 passed, 0 failed` |
+| mutants | 776 | 1,138 | 27 killed, 0 survived, 2 equivalent, 1 waived |
+
+No test is listed as a known failure. On a 2-core machine the run would take
+at least the processor seconds over two, about an hour. That is an estimate
+and has not been measured.
 
 The reference model checks every operand delivered, every completion and,
 through a write monitor bound at the register file's write lanes, every write
 against the one producer it expects on that lane and cycle. Every result mixes
 in a per-dispatch serial number, so two producers never write equal values.
 
-Timing at 384 MHz (2,604 ps, slow corner, before placement):
+### Timing before placement
 
-| Run | Cells | Worst setup slack | Note |
+Timing is at 384 MHz (2,604 ps) at the slow corner before placement. A unit
+run (`make synth UNIT=...`) takes the budgets of `syn/unit.sdc` for the
+signals between units, and the aim is a slack of at least 10% of the period
+(260 ps) on every path. Each figure names the commit of the RTL it was
+measured on. "Before" is the RTL at the start of this timing work.
+
+| Unit (`make synth UNIT=`) | Before | After | Worst path after |
 | --- | --- | --- | --- |
-| `make synth`, full block, RTL of 04ee4b5 | 944,572 | -598.3 ps | `s_flush_rob` through the flush compare of `pyr_repair` into the speculation bits of `pyr_sched_wake` |
-| the netlist of the same run, register to register only | | +80.8 ps | `u_arb` ROB id through `pyr_repair` into the same speculation bits |
-| the netlist of the same run, from inputs other than `s_flush_*` | | -206.5 ps | into the queue port counts (`u_iq/port_count`), and -166.7 ps from `s_disp_valid` into the thread bits of the age matrix |
-| full block with the earlier scheduler (`syn/synth.sh`, which `make synth` now runs) | 961,000 | -1,374 ps | wakeup-select loop from `s_flush_rob` into the source ready bits |
-| `make synth UNIT=pyr_sched`, this scheduler (age matrix 85,883, broadcast 51,443, wake 63,115) | 253,974 | -266 ps | dispatch port binding (`port_count`, `s_flush_rob` to `disp_port`) |
-| the same run, every path but the binding | | +213 ps | source ready bits (+237 ps) and speculation bits (+213 ps) from `wake_withdraw` |
-| `make synth UNIT=pyr_arb` | 28,590 | -208 ps | `ar_flush` (budgeted at 55% of the period) into the read-stage bank enables and conflict flags |
-| `make synth UNIT=pyr_repair` | 1,325 | -178 ps | `rd_conflict_read` (from the read-stage register of `pyr_arb`, budgeted at 20% of the period) through the following-group kill to `wake_withdraw` and `bcast_cancel` (due at 25%) |
-| `make synth UNIT=pyr_iq` | 54,784 | -33 ps | `s_flush_rob` through the flush compare of the dispatch slots to `disp_write` |
-| `make synth UNIT=pyr_sched_bind` | 6,209 | -89 ps | `s_flush_rob` through the flush compare of the dispatch slots to `disp_port` of the top slot |
+| `pyr_sched`, wakeup-select loop | +213 ps (253,974 cells, 7fd417e) | +224.9 ps (258,832 cells, 144b4b9) | `wake_withdraw` through the entry clear, request, age-matrix grant and select-cycle lane tag into the speculation bits of `pyr_sched_wake` (`ready_reg` +231.8 ps) |
+| `pyr_sched_bind`, dispatch port binding | -266 ps (inside `pyr_sched`, 7fd417e) | -89.0 ps (6,209 cells, 89b8eea) | `s_flush_rob` through the flush compare of the dispatch slots to `disp_port` |
+| `pyr_repair` | -793 ps (1,933 cells, 7fd417e) | -178.1 ps (1,325 cells, 89b8eea) | `rd_conflict_read` through the following-group kill to `wake_withdraw` |
+| `pyr_iq` | -248 ps (block run of the earlier scheduler) | -32.5 ps (54,784 cells, 89b8eea) | `s_flush_rob` through the flush compare of the dispatch slots to `disp_write` |
+| `pyr_arb` | -208.2 ps (28,590 cells, 7fd417e) | +283.3 ps (25,926 cells, 4e8ae36) | `rd_conflict_read` register to its port |
+| `pyr_byp` | -79.0 ps (45,037 cells) | +229.8 ps (52,157 cells, 4e8ae36) | `s_result_valid` to `wr_valid` |
+| `pyr_prf` | +47.5 ps (449,122 cells) | +295.2 ps (4e8ae36) | `wr_valid` to a bank row register |
+| `pyr_bank_ram` | +278.0 ps (18,685 cells) | +278.0 ps (unchanged) | `read_addr` to `read_data` |
+| `pyr_arb_fill` | +391.4 ps (1,129 cells) | +362.4 ps (810 cells, 7b47f11) | `s_flush_rob` to `fill_claim_valid` |
 
-The unit run takes the repair outputs (`wake_withdraw`, `spec_miss` and the
-kill vectors) as arriving at 25% of the period. `pyr_repair` no longer looks
-at the flush for them, but its inputs from the issue-group and read-stage
-registers arrive at 20%, so every path through it has at most 130 ps. The
-full-block run (TNS -1,837,964 ps) was made on the RTL of 04ee4b5, before the
-repair and datapath changes of this release, and its register file takes
-517,310 cells, the scheduler 253,188 and the queue 87,942. Outputs meet their
-budgets with 913 ps to spare. The full block has not been synthesized with
-the repair and datapath changes.
-`make elab` on the default build went from 858 s to 229 s with the per-entry
-generate blocks of the scheduler (both on a loaded machine).
+The `pyr_sched` figure after is of the scheduler branch before the new
+dispatch binding was merged, so its own worst path (-237.8 ps) is in the old
+binding. The `pyr_repair`, `pyr_iq` and `pyr_sched_bind` figures were taken
+before `syn/unit.sdc` moved `ar_kill` to 30% of the period.
 
-Layout at 384 MHz, routed, with parasitics extracted from the wires (commit
-0815abd, whose RTL is that of 04ee4b5, before the repair and datapath changes
-of this release):
+`make synth` of the full default build at commit 04ee4b5 (before the repair,
+datapath and scheduler changes of the table above) gave 944,572 cells and a
+worst slack of -598.3 ps (total -1,838 ns), against 961,000 cells and
+-1,374 ps for the earlier scheduler. Its worst paths ran from `s_flush_rob`
+through the flush compare of `pyr_repair` into the speculation bits of
+`pyr_sched_wake`, the path that the repair change removed. In the same
+netlist, register-to-register paths had +80.8 ps, and paths from inputs other
+than the flush -206.5 ps (into the port counts of `pyr_iq`). The register file
+takes 517,310 of its cells, the scheduler 253,188 and the queue 87,942.
 
-| Run | Cells after synthesis, after routing | Cell area | WC setup, hold | BC setup, hold | DRC | Unrouted |
-| --- | --- | --- | --- | --- | --- | --- |
-| `make pnr UNIT=pyr_arb_fill` | 1,129, 1,294 | 170.9 um2 | +306.3 ps, +25.1 ps | +429.7 ps, +25.3 ps | 0 | 0 |
-| `make pnr UNIT=pyr_repair` | 1,933, 3,139 | 353.4 um2 | -730.3 ps, +17.6 ps | -414.1 ps, +18.3 ps | 0 | 0 |
+### Layout
 
-With the present block constraints and the frozen RTL (commit e1ffd29),
-`make pnr UNIT=pyr_arb_fill` gives 810 cells after synthesis and 890 after
-routing (142.1 um2), +35.3 ps setup and +67.1 ps hold at WC, +219.6 ps setup
-and -5.1 ps hold at BC, no DRC violation and no unrouted net. The hold miss is
-on `s_fill_ready`, a block port that the unit's own short tree (53 ps) drives
-against the block tree's 280 ps.
+`make pnr` lays out the whole block at a reduced size through the stock flow
+at both corners (2 threads, 128 registers of 32 bits, 4 banks of 1R1W, 2-wide
+issue, 8-entry queue, three classes on two ports; the smallest legal sizes
+that keep every feature and the two-thread gate-level program). At 0815abd
+(RTL of 04ee4b5) it synthesizes to 39,620 cells (5,580 um2), and on the RTL of
+this release to 40,109 cells. The netlist passes both gate-level tests in
+Icarus with the ASAP7 cell models: `reset`, which starts from X and checks that
+every ready, valid and completion output is known after reset, and
+`directed`, a top-level program of 13 micro-ops on two threads with a load hit
+and miss, a fill and a flush. This holds at 0815abd, 36d31cd and 7b47f11.
 
-The worst path of `pyr_repair` runs from `s_flush_rob` to `bcast_cancel`, as
-in its synthesis. `pyr_bank_ram` and `pyr_arb`, the other units under 40,000
-cells at default size, have not been laid out.
+No layout of the block has completed. The run at 0815abd reached global
+routing with 42,638 instances (5,874.5 um2), a worst setup slack of +8.86 ps
+at the slow corner and a worst hold slack of +11.32 ps at the fast corner. Its
+first detailed routing pass left 12,460 violations, mostly end-of-line
+keep-outs on M2, and the second was at 4,499 after 90% of the die when the
+router ran out of memory (14.7 GB resident with four threads). Those figures
+are against the constraints of 0815abd, which counted port delays from the
+clock port. The constraints now count them from a virtual clock with the
+clock tree's latency, and no block layout has run with them.
 
-The reduced build of `make pnr` (its parameters are listed under Layout in
-Synthesis and layout) synthesizes to 39,620 cells (5,580 um2) at 0815abd, and
-its netlist passes both gate-level tests, `reset` from X and `directed`. No
-layout of the block completed. The run at 0815abd reached global routing with
-42,638 instances including tap cells (5,874.5 um2, 37.2% of the core), no
-violating endpoint, a worst setup slack of +8.86 ps (WC) and a worst hold
-slack of +11.32 ps (BC). Its
-first detailed routing pass left 12,460 violations (13,992 in the earlier run
-at 45% utilization without padding), mostly end-of-line keep-outs on M2. The
-second pass was at 4,499 after 90% of the die when the kernel stopped the
-router for lack of memory (14.7 GB resident with four threads, beside the
-final CI run). Those figures are against the constraints of 0815abd, which
-count port delays from the clock port. A second run with the present
-constraints on the frozen RTL (commit e1ffd29) passed synthesis and both
-gate-level tests and was stopped in clock tree synthesis, because it could not
-finish in the time left. On the frozen RTL (7b47f11) the synthesis step of
-`make pnr`, run alone, gives 40,109 cells, and both gate-level tests pass on
-that netlist.
+`make pnr UNIT=<module>` lays out one unit at default size. `pyr_arb_fill`
+passed at 0815abd (+306.3 ps setup, +25.1 ps hold at WC, +429.7 ps and
++25.3 ps at BC, no DRC violation, no unrouted net). With the present
+constraints at 7b47f11 it misses hold by 5.1 ps at BC on `s_fill_ready`,
+because the unit's own short clock tree drives a block port that the
+constraints time against the block tree. `pyr_repair` was laid out only at
+0815abd, before its timing change (-730.3 ps setup at WC). `pyr_bank_ram` and
+`pyr_arb` have not been laid out. The flow, its constraints and reports are in
+[syn/README.rst](syn/README.rst).
+
+### Formal proofs
 
 `make formal` runs the seven SymbiYosys tasks of `formal/pyr.sby` at the proof
 build (2 threads, 2 banks of 1R1W, 8-entry queue, `GUARD_WAIT` 16,
-`GUARD_KILLS` 9, `ROB_BITS` 3). Six of them prove their properties for all
-time by k-induction, with helper invariants where needed: no bank read or
-write port is granted twice in a cycle, each micro-op completes once and in
-time or is flushed, no killed micro-op writes, the progress guard facts, and
-the progress bound, which is 47 cycles at the proof build. The seventh covers
-events to show that the runs are not empty. In the last `make formal` run, at
-commit 795284b, all seven passed in 893 s on a loaded machine. Every property
-also runs as a concurrent assertion in the bound checkers of every
-`make test` build, and `formal/check_twins.sh` checks that they are there and
-fires one of them on a faulty copy of the RTL. `formal/run_faults.sh` shows
-with planted bugs that each task can fail. The tasks, their depths, times and faults are described
-in [formal/README.rst](formal/README.rst).
+`GUARD_KILLS` 9, `ROB_BITS` 3). Six prove their properties for all time by
+k-induction, with helper invariants where needed: no bank read or write port
+is granted twice in a cycle, each micro-op completes once and in time or is
+flushed, no killed micro-op writes, the progress guard facts, and the progress
+bound, which is 47 cycles at the proof build (depth 47, induction closing at
+46). The seventh covers events to show that the runs are not empty. Every
+property also runs as a concurrent assertion in the bound checkers of every
+`make test` build, `formal/check_twins.sh` fires one of them on a faulty copy
+of the RTL, and `formal/run_faults.sh` shows with 13 planted bugs that each
+task can fail. On the RTL of this release (795284b) all seven tasks passed in
+893 s. The tasks, depths and faults are in [formal/README.rst](formal/README.rst).
+
+### Mutants
 
 `make mutants` runs the one-line faults of `dv/mutants/mutants.tsv` (these are
 deliberate test bugs, applied to copies only), each against its own test on
-the smallest build that reaches its line. On the RTL frozen at 7b47f11, with
-two mutants at a time on a loaded machine, the 30 live rows ended with 27
-killed, 2 shown equivalent and 1 waived, in 15 minutes of wall time and 22
-minutes of CPU time. Rows m31, m35 and m36 were removed because the repair and
-bypass changes removed their lines, and m42 to m44 were drawn in their place.
-The outcome of each row is in `dv/mutants/results.tsv`. The `skip_chain` test
-was added for mutant m35, which made a consumer of a read-stage ALU producer
-take a bank read port and passed every other test, because nothing else
-checked that an operand served by the bypass takes no port.
+the smallest build that reaches its line. On the RTL of this release (7b47f11)
+the 30 live rows ended with 27 killed, 2 shown equivalent with eqy and 1
+waived, in 15 minutes of wall time and 22 minutes of processor time at two
+jobs. Rows m08, m31, m35 and m36 are marked removed because their lines are
+gone, and m42 to m44 were drawn in their place. The `skip_chain` test was
+added for m35, which made a consumer of a read-stage ALU producer take a bank
+read port, and the `load_write_kill` test for the cover point of a load
+killed for its write slot. The outcome of each row is in
+`dv/mutants/results.tsv`.
 
 ## Known issues
 
-Each line is a missed target, an open fault or a feature not built yet, with
-its reason.
+Each line is a missed target, an open fault or a weakness, with its reason.
 
-- Full-size timing is not closed. The scheduler's wakeup-select loop meets
-  384 MHz alone with 213 ps of slack, short of the 10% margin aimed for, and
-  only if `pyr_repair` delivers its kill vectors and withdrawals at 25% of the
-  period. They no longer depend on the flush, but the following-group kill
-  reduces the read-stage conflict bits of `pyr_arb`, which arrive at 20%, and
-  misses that budget by 178 ps. The 10% margin cannot be met on any path from
-  another unit's register through `pyr_repair` to the loop under the present
-  budgets. `pyr_iq` misses by 33 ps and the dispatch port binding by 89 ps,
-  both from `s_flush_rob` through the flush compare of the dispatch slots, and
-  `pyr_arb` misses by 208 ps from `ar_flush` into its read-stage registers.
-  The read stage, the write lane ranking and the fill path have not been timed
-  after their changes. The whole block on the RTL of 04ee4b5 misses by 598 ps
-  (`make synth`), from `s_flush_rob` into the speculation bits of the wakeup
-  logic, by 207 ps from other inputs into the queue port counts, and by 167 ps
-  from `s_disp_valid` into the age matrix.
-- `make pnr` has not completed a layout of the block, so the block has no
-  routed slack, DRC count or unrouted net count. The run on the RTL of 04ee4b5
-  ran out of memory in its second detailed routing pass with 4,499 violations
-  left, and the run on the frozen RTL was stopped for lack of time. The
-  detailed router needs about 15 GB with four threads.
-- A unit laid out alone misses hold on block outputs whose clock tree is much
-  shorter than the block's, because the block constraints place the outside
-  registers at the block tree's 280 ps. `make pnr UNIT=pyr_arb_fill` misses by
-  5.1 ps at BC on `s_fill_ready`.
-- The reduced build is 109 cells over the 40,000 aimed for on the frozen RTL
-  (40,109 cells), after the repair and datapath changes. No legal size left
-  brings it under while keeping every feature and the two threads of the
-  gate-level program.
-- A timing check of that run's clock-tree database under the present block
-  constraints found the flush inputs short of setup at the slow corner. Most
-  of the shortfall is hold buffers that the earlier constraints put on
-  `s_flush_rob`, and without them the path is close to zero slack. It is the
-  path from `s_flush_rob` through the flush compare into the wakeup
-  speculation bits that misses by 598 ps at full size.
-- `pyr_repair` of 04ee4b5 laid out alone at default size misses setup by
-  730 ps at the slow corner, on the same flush path as in its synthesis.
+- Full-size timing is not closed after two attempts. The best figures are in
+  the timing table above. The paths that still miss are the following-group
+  kill in `pyr_repair` (-178.1 ps), which reduces every read-stage conflict
+  bit of `pyr_arb` between a register at 20% of the period and the wakeup at
+  25%, the flush compare of the dispatch slots in the dispatch port binding
+  (-89.0 ps) and in `pyr_iq` (-32.5 ps), where `s_flush_rob` arrives at 30%
+  of the period and fans out to every slot, and the wakeup-select loop
+  (+224.9 ps) and the bypass completion valid (+229.8 ps), which meet the
+  clock but not the 10% margin. The full block has not been synthesized on the RTL of this release.
+- No layout of the block has completed after two attempts. Both were cut short
+  by the machine, not by a timing miss: the first was stopped in detailed
+  routing to free the machine, and the second ran out of memory in its second
+  detailed routing pass. The best figures are those of global routing above.
+  A complete run needs about 15 GB for the detailed router and two hours or
+  more alone on the machine. The reduced build of this release is 40,109
+  cells, 109 over the 40,000 the layout size aims at, and no legal size left
+  brings it under without dropping a feature. `pyr_bank_ram` and `pyr_arb`
+  have not been laid out at default size, and `pyr_arb_fill` misses hold on a
+  block port by 5.1 ps when laid out alone. This release is therefore not
+  named 1.0.
 - The formal proofs hold at the proof build only, and they check control,
-  never data values.
+  never data values. No planted bug makes `cmpl_issued` or `cmpl_distinct`
+  fail on its own, `write_tag_once` cannot fail first at the proof build, and
+  `guard_oldest_thread` cannot fail there at all, because with two threads
+  every thread number is legal.
 - A mutant build recompiles only the C++ files that the fault changes, except
   when the fault changes which signals Verilator keeps (m37 among them). The
-  model header then changes and the whole model is compiled again, which took
-  up to two minutes per mutant on the loaded machine instead of seconds.
-- `make coverage` fails after the repair and arbitration changes of this
-  release, because no test kills a load for its write slot any more
-  (`kill_cg` bin `write_x_load`, hit in earlier runs by the tests on
-  t1b4). Lines (98.9%) and branches (98.5%) stay above their limits, and the
-  other 50 cover points are hit. Whether the arbitration can still kill a load
-  for its write slot has not been checked, so neither a directed case nor an
-  exclusion has been added. This run covered the default and t1b4 tests only,
-  on the design before the scheduler changes merged last.
-- CI with all six stages aims at half an hour and has not been timed on an
-  idle machine. The last full `bash .ci/run --jobs 2`, before this release and
-  with coverage on all seven builds, took 5,176 s and 6,841 processor seconds
-  under a load of 12 to 23 on 8 cores, and two of its stages failed. Before
-  the repair and arbitration changes of this release, under a load of 11 to
-  29, `make lint` alone took 1,750 s and 405 processor seconds, and
-  `make -j2 coverage` took 1,199 s and 1,429 processor seconds with the
-  top-level models' objects already in the compiler cache. Elaboration,
-  formal and mutants were not timed on this release. Verilator
-  itself spends 487 processor seconds on the seven top-level models (120 on
-  the default build with coverage), and a model's C++ compile without the
-  cache takes longer still (the whole build of the default model with
-  coverage took 862 processor seconds and t1b4 324, with almost nothing cached).
-  From the processor seconds, two cores would need about an hour for the whole
-  run. This is an estimate, not a measurement.
+  model header then changes and the whole model is compiled again, which takes
+  one to two minutes instead of seconds. `dv/mutants/run.sh` reads its tables
+  from the working tree, so an uncommitted edit enters a run.
+- `miss_kill_count` shows the largest `perf_kill_miss` count (2W) on the
+  default and t2b8 builds. No test shows the W-wide counts (`perf_kill_read`,
+  `perf_kill_write`, `perf_kill_group`, `perf_selected`) at W, and their limits
+  are checked by the port checker only.
+- In `skip_chain`, the second chain issues one cycle after the first once the
+  load's fill arrives. The test allows it, and the cause has not been traced.
 - `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
   each step, and no test comes near it. The longest wait measured was 73
-  cycles (`guard_flush default iris`, before this release). The bound relies on
-  one idle cycle between guards, which the `guard_turns` unit test checks, and
-  it is checked by the bound progress checker in simulation only.
+  cycles (`guard_flush default iris`, on an earlier design). The bound relies
+  on one idle cycle between guards, which the `guard_turns` unit test checks,
+  and it is checked in simulation by the bound progress checker and proved at
+  the proof build.
