@@ -354,6 +354,9 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   default and t2b8 builds. No test shows the W-wide counts (`perf_kill_read`,
   `perf_kill_write`, `perf_kill_group`, `perf_selected`) at W, and their limits
   are checked by the port checker only.
+- `pyr_byp` merges each port's read-stage and in-flight issue-cycle producer
+  into one tag before the skip compare, because a port delivers at most one
+  result per cycle. No checker asserts that the two never hold together.
 - In `skip_chain`, the second chain issues one cycle after the first once the
   load's fill arrives. The test allows it, and the cause has not been traced.
 - `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
