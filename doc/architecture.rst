@@ -307,8 +307,9 @@ thread and the port, so the late flush compare stays off the release counts.
 Select cycle
 ------------
 
-Wakeup, request, select and the broadcast of the selected ALU micro-ops form
-one loop that must close in a cycle. It is built as follows.
+Wakeup, request, select and the broadcast of the selected one-cycle
+micro-ops (ALU, and a multiply of latency 1) form one loop that must close in
+a cycle. It is built as follows.
 
 * A source is cleared by ANDing its registered wake record and speculation
   bits with ``wake_withdraw`` and ``spec_miss``. No tag is compared again.
@@ -322,12 +323,12 @@ one loop that must close in a cycle. It is built as follows.
   share a port and a thread. A grant is one AND-OR of the requests against a
   registered column.
 * The selected micro-op's fields are read with an AND-OR over the one-hot
-  grant. The tag and speculation bits of the ALU lanes in the select cycle
-  are read straight from the grant instead, from columns gathered per port
+  grant. The tag and speculation bits of the one-cycle lanes in the select
+  cycle are read straight from the grant instead, from columns gathered per port
   before select (entries that broadcast in their select cycle). They are
   ORed with the held pending broadcast, which is zero unless one is held,
-  because a held pending broadcast and a new ALU broadcast never meet on one
-  port.
+  because a held pending broadcast and a new one-cycle broadcast never meet
+  on one port.
 * Each source takes its next state from one of the dispatch match, its held
   state, a lane wakeup or the late catch. The lane fields are zero unless
   their lane hits, so they are taken without waiting for the OR of all hits.

@@ -481,7 +481,11 @@ module pyr_sched #(
   wire [IQ_ENTRIES-1:0] candidate;
   wire [IQ_ENTRIES*ISSUE_WIDTH-1:0] port_onehot;
   wire [IQ_ENTRIES*DUE_BITS-1:0] entry_due;
+
+  // No entry broadcasts in its select cycle when no class has latency 1
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [IQ_ENTRIES-1:0] entry_now;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_request
@@ -556,12 +560,15 @@ module pyr_sched #(
 
   assign sel_grant = grant;
 
-  // Read the select-cycle broadcast of each ALU port straight from the grant.
-  // The tags and load bits of entries that broadcast now are gathered per port
-  // ahead of select, so the lane waits for one AND-OR after the grant only.
+  // Read the select-cycle broadcast of each port with a one-cycle class
+  // straight from the grant. The tags and load bits of entries that broadcast
+  // now are gathered per port ahead of select, so the lane waits for one AND-OR
+  // after the grant only. A multiply of latency 1 broadcasts here too, also on
+  // a port without ALU.
   generate
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_now
-      if (PORT_CLASSES[p*MASK_BITS+MASK_ALU]) begin : g_alu
+      if ((PORT_CLASSES[p*MASK_BITS+MASK_ALU] && LAT_ALU == 1)
+          || (PORT_CLASSES[p*MASK_BITS+MASK_MUL] && LAT_MUL == 1)) begin : g_now_port
         wire [IQ_ENTRIES-1:0] now_here;
 
         for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry

@@ -172,7 +172,7 @@ module pyr_sched_bcast #(
     end
   endgenerate
 
-  // Drive the lanes. A held pending broadcast and an ALU micro-op selected
+  // Drive the lanes. A held pending broadcast and a one-cycle micro-op selected
   // this cycle never meet on one port, so the registered record steers the
   // lane mux and the select-cycle tag and load bits, zero unless a broadcast
   // is selected, are ORed in.
