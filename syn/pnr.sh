@@ -17,15 +17,14 @@ period=$(sed -n 's/^set clk_period \([0-9]*\)$/\1/p' syn/constraint.sdc)
 # The full build is far past the 40,000 cells the flow lays out in reasonable
 # time. The banks alone are about 21,000 cells at their smallest legal size
 # (128 registers of 32 bits in flops), so the rest of the block is cut to its
-# smallest legal size too. Two banks, not four: the storage and its read
-# multiplexers are the same size either way, and four banks put the build
-# 109 cells over 40,000. The four operands of two issue ports still contend
-# for two banks of one read port. Two threads are kept for the flush and the
-# per-thread logic, and ROB_BITS stays at 3 for the gate-level program. Port
-# classes are given in decimal because the flow's quoting breaks on an octal
-# literal (35 is 6'o43).
-params="THREADS 2 PREGS 128 BANKS 2 READ_PORTS 1 WRITE_PORTS 1 ISSUE_WIDTH 2 DATA_BITS 32"
-params+=" IQ_ENTRIES 8 IQ_THREAD_CAP 8 PORT_CLASSES 35 ROB_BITS 3 OP_BITS 1 LAT_MUL 1 LAT_LOAD 3"
+# smallest legal size too. Two threads are kept for the flush and the
+# per-thread logic, and ROB_BITS stays at 3 for the gate-level program. The
+# multiply has a port of its own (port 0) at latency 1, so that its
+# select-cycle broadcast is laid out and run at gate level, and ALU and loads
+# share port 1. Port classes are given in decimal because the flow's quoting
+# breaks on an octal literal (42 is 6'o52).
+params="THREADS 2 PREGS 128 BANKS 4 READ_PORTS 1 WRITE_PORTS 1 ISSUE_WIDTH 2 DATA_BITS 32"
+params+=" IQ_ENTRIES 8 IQ_THREAD_CAP 8 PORT_CLASSES 42 ROB_BITS 3 OP_BITS 1 LAT_MUL 1 LAT_LOAD 3"
 params+=" GUARD_KILLS 1 GUARD_WAIT 16"
 variant=reduced
 sdc=$root/syn/constraint.sdc
