@@ -26,12 +26,13 @@ BUILD_t6b16 := -GTHREADS=6 -GPREGS=512 -GBANKS=16 -GREAD_PORTS=3 -GWRITE_PORTS=2
   -GISSUE_WIDTH=6 -GIQ_ENTRIES=32 -GIQ_THREAD_CAP=8 \
   -GLAT_ALU=2 -GLAT_MUL=6 -GLAT_LOAD=6 -GPORT_CLASSES=18\'o442111
 
-# eight threads, 32 banks of 2R1W, a one-cycle multiply on its own port
+# eight threads, 32 banks of 2R1W
 BUILD_t8b32 := -GTHREADS=8 -GBANKS=32 -GREAD_PORTS=2 -GWRITE_PORTS=1 \
-  -GIQ_THREAD_CAP=16 -GLAT_MUL=1
+  -GIQ_THREAD_CAP=16
 
 BUILD_noskip := -GBYPASS_SKIP=0
-BUILD_noshare := -GREAD_SHARE=0
+# the default without read sharing, with a one-cycle multiply on its own port
+BUILD_noshare := -GREAD_SHARE=0 -GLAT_MUL=1
 
 # proof build for SymbiYosys: 2 banks, 8-entry queue, and the shortest guard
 # wait with enough kills that its progress bound (47) is within reach
