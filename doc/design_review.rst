@@ -1,13 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed before any design work by reviewers who had
-only the requirements and the architecture, and again later from a second
-reading of both. Each row is a case that broke the architecture as first
-written, worked through cycle by cycle, with the fix now in the design and the
-test or run that covers it. Cycles count from the producer's select unless
-stated. Tests are top-level tests of ``dv/tests/cases/tests.txt`` on the
-default build unless a build is named.
+Each row below is a case that broke the architecture as first written,
+worked through cycle by cycle, with the fix now in the design and the test or
+run that covers it. The architecture was reviewed before any design work and
+again later. Cycles count from the producer's select unless stated. Tests are
+top-level tests of ``dv/tests/cases/tests.txt`` on the default build unless a
+build is named.
 
 .. list-table::
    :header-rows: 1
@@ -98,7 +97,7 @@ default build unless a build is named.
      - ``alu_chain_kill`` for the withdrawal by lane and age,
        ``kill_dispatch_match`` for the registered copy. The loop path itself is
        timed by ``make synth UNIT=pyr_sched`` and ``make synth``, outside CI
-       (README, Timing before placement).
+       (Pyracantha-RF, section Timing before placement).
    * - Guard counters kept running during other threads' guards, and a cycle
        count alone fired on ordinary port queueing.
      - target
@@ -112,8 +111,9 @@ default build unless a build is named.
        reduced size, and full-size synthesis keeps a stated slack margin.
      - No test, because this is a rule of the flow. ``make synth`` and
        ``make pnr`` run outside CI. ``make pnr UNIT=`` has laid out
-       ``pyr_arb_fill`` and ``pyr_repair`` at default size, and no layout of
-       the block has completed (README, Layout).
+       ``pyr_arb_fill`` and ``pyr_repair`` at default size on earlier RTL
+       only, and no layout of the block has completed (Pyracantha-RF, section
+       Layout).
    * - A non-load class of latency 5 or 6 would set the scoreboard before its
        own broadcast.
      - data corruption
@@ -147,10 +147,9 @@ Flush timing change
 
 To take the flush off the wakeup-select loop, select no longer sees the flush
 of its own cycle, and a micro-op of the flushed thread selected in that cycle
-is dropped in arbitration one cycle later. Kills and withdrawals come
-from registered state only. The change was reviewed in the same way, from the
-requirements, the architecture and the change alone, and each row gives the
-fix now in the design.
+is dropped in arbitration one cycle later. Kills and withdrawals come from
+registered state only. The change was reviewed in the same way, and each row
+gives the fix now in the design.
 
 .. list-table::
    :header-rows: 1
