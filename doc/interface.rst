@@ -12,8 +12,8 @@ structure is described in :doc:`architecture`.
 The block has one clock (``clk``) and one synchronous, active-high reset
 (``rst``). Every output is driven from a register, except the issue-port
 operands, which pass through the issue-stage bypass mux from the result ports
-of the same cycle, and the two ready outputs, which are gated by ``rst``. The block has no software-visible registers, so no register
-header is supplied.
+of the same cycle, and the two ready outputs, which are gated by ``rst``. The
+block has no software-visible registers, so no register header is supplied.
 
 Parameters
 ----------
@@ -37,7 +37,8 @@ An illegal combination stops elaboration, lint and synthesis.
      - physical registers
    * - ``BANKS``
      - 16
-     - 4 to 32, power of two (2 for the proof build)
+     - 4 to 32, power of two (2 is accepted for reduced builds such as the
+       proof build)
      - register file banks
    * - ``READ_PORTS``
      - 4
@@ -111,6 +112,22 @@ load ports. A field of slot or port *p* occupies bits
 
 Ports
 -----
+
+.. list-table:: Clock and reset
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, every register on its rising edge
+   * - ``rst``
+     - in
+     - 1
+     - synchronous reset, active high
 
 .. list-table:: Dispatch
    :header-rows: 1
@@ -190,7 +207,7 @@ Ports
    * - ``m_issue_operand0``, ``m_issue_operand1``
      - out
      - W*D each
-     - source values; undefined for a source that is not valid
+     - source values, undefined for a source that is not valid
 
 .. list-table:: Results, load resolution and fills
    :header-rows: 1
@@ -210,7 +227,8 @@ Ports
    * - ``s_ldres_valid``
      - in
      - N
-     - hit or miss of the load issued on this load port ``LAT_LOAD - 2`` cycles ago
+     - hit or miss of the load issued on this load port ``LAT_LOAD - 2``
+       cycles ago
    * - ``s_ldres_hit``
      - in
      - N
@@ -222,7 +240,7 @@ Ports
    * - ``s_fill_ready``
      - out
      - 1
-     - registered; the fill is taken in a cycle with valid and ready
+     - registered, and the fill is taken in a cycle with valid and ready
    * - ``s_fill_thread``, ``s_fill_rob``
      - in
      - H, R
@@ -325,8 +343,8 @@ Cycles are counted from the cycle in which a micro-op is selected.
      - ``s_ldres_*`` for a load
    * - X+L
      - result
-     - ``s_result_*`` valid; the value is written at the end of this cycle,
-       or of the next one when its write slot was taken
+     - ``s_result_*`` valid, and the value is written at the end of this
+       cycle, or of the next one when its write slot was taken
    * - write + 1
      - completion
      - ``m_cmpl_*`` valid
@@ -350,8 +368,8 @@ Dispatch is ready-before-valid. The block drives ``s_disp_ready[t]`` high only
 when the queue has W free entries and thread t holds at most
 ``IQ_THREAD_CAP - W`` entries. A slot may be valid only for a thread whose
 ready bit is high in that cycle, and every valid slot is then taken. Slots may
-carry different threads. Slot order is age order: a lower slot is older than a
-higher one, and a group is younger than every earlier group.
+carry different threads. Slot order is age order. A lower slot is older than
+a higher one, and a group is younger than every earlier group.
 
 A source is ready at dispatch when the renamer says so, when its value has
 been written or is sure to be written, or when its producer has already woken
@@ -398,8 +416,8 @@ Loads and fills
 For every load issued on load port n, the load unit presents
 ``s_ldres_valid[n]`` at X + ``LAT_LOAD`` - 2 with ``s_ldres_hit[n]``. On a hit
 the value follows on the issue port's result lane at X + ``LAT_LOAD``. On a
-miss no result follows; the load unit instead offers a fill on the fill port
-with the load's thread, ROB id, destination valid bit and tag (as shown on
+miss no result follows, and the load unit instead offers a fill on the fill
+port with the load's thread, ROB id, destination valid bit and tag (as shown on
 ``m_issue_dest_valid`` and ``m_issue_dest_tag``) and value, no earlier than
 X + ``LAT_LOAD``. A missed load completes when its fill is written, on the fill
 completion lane. A hit or miss presented for a load that the block has removed
@@ -482,17 +500,17 @@ but the tests depend on it.
    * - bank read port
      - more operands of one group in a bank than it has read ports
      - the first ``READ_PORTS`` operands in age order of their micro-ops, the
-       first source before the second, get the ports; each micro-op with an
-       operand left over is killed and selected again later
+       first source before the second, get the ports, and each micro-op with
+       an operand left over is killed and selected again later
    * - bank read port
      - operands served by the bypass (with ``BYPASS_SKIP``) or naming a tag
        already counted (with ``READ_SHARE``)
-     - no port is taken; a micro-op naming one tag twice always takes one
+     - no port is taken, but a micro-op naming one tag twice always takes one
    * - bank write port
      - a write slot already claimed and the group's writes to the same bank
        and cycle
-     - earlier claims win, then the group in age order; a loser takes the
-       same bank's slot one cycle later if one is free, and is killed
+     - earlier claims win, then the group in age order, and a loser takes
+       the same bank's slot one cycle later if one is free and is killed
        otherwise
    * - bank write port
      - a fill
@@ -634,12 +652,12 @@ Reset removes every micro-op and every fill. While ``rst`` is high the block
 accepts no dispatch and no fill, and drives no issue, completion or event after
 the first reset cycle. ``s_disp_ready`` and ``s_fill_ready`` are registered and
 also gated by ``rst``, so they are low in every cycle in which ``rst`` is high,
-including the first. This gate is the only path from ``rst`` to an output. Both
-ready outputs rise in the second cycle after ``rst`` falls. No issue,
-completion or nonzero event count is reported in the first cycle after
-reset. After reset the queue
-is empty and every tag is treated as ready. The register values themselves are
-not reset, so the renamer must write a tag before any micro-op reads it.
+including the first. This gate is the only path from ``rst`` to an output.
+Both ready outputs rise in the second cycle after ``rst`` falls. No issue,
+completion or nonzero event count is reported in the first cycle after reset.
+After reset the queue is empty and every tag is treated as ready. The register
+values themselves are not reset, so the renamer must write a tag before any
+micro-op reads it.
 
 The load unit must discard every load issued before a reset, and present no
 resolution or fill for one afterwards. A flush or result presented in the first
