@@ -10,8 +10,7 @@ micro-ops back in the queue and withdraws the wakeups they caused. The scheme
 is the one of "Banked Register File for SMT Processors" (Tseng and Asanović),
 sections "Pipeline Structure" and "Pipeline Repair Operation".
 
-The ports and their timing are specified in :doc:`interface`. This page
-describes the pipeline, the units and the signals that pass between them.
+The ports and their timing are specified in :doc:`interface`.
 
 Pipeline
 --------
@@ -65,16 +64,24 @@ Units
      - Contents
    * - ``pyr_iq``
      - entry allocation, payload storage, per-thread occupancy and caps,
-       registered dispatch ready, entry states
+       per-port queued counts, registered dispatch ready, entry states
    * - ``pyr_sched``
-     - port binding, request, select, issue-group register, progress guard;
-       source ready bits and wake records in ``pyr_sched_wake``, broadcast
-       lanes, delayed broadcasts, readiness scoreboard and dispatch match in
-       ``pyr_sched_bcast``, age matrix in ``pyr_sched_age``
+     - request, select, issue-group register and the registered flush
+       compare, with these submodules:
+
+       * ``pyr_sched_bind``, dispatch port binding and two-beat decision
+       * ``pyr_sched_wake``, source ready bits and wake records
+       * ``pyr_sched_bcast``, broadcast lanes, delayed broadcasts, readiness
+         scoreboard and dispatch match
+       * ``pyr_sched_age``, age matrix
+       * ``pyr_sched_guard``, progress guard
    * - ``pyr_arb``
-     - bank read demand after skip and sharing, read port assignment,
-       write-slot reservation table and hold decision, fill buffer and fill
-       claims, conflict kill vector, read-stage registers
+     - bank read demand after skip and sharing, conflict kill vector and
+       read-stage registers, with these submodules:
+
+       * ``pyr_arb_read``, bank read port assignment
+       * ``pyr_arb_write``, write-slot reservation table and hold decision
+       * ``pyr_arb_fill``, fill buffer and fill claims
    * - ``pyr_repair``
      - kill vectors of the read and arbitration stages, withdrawal and
        cancel sets for broadcasts, entry return and release, load resolution
@@ -85,25 +92,73 @@ Units
    * - ``pyr_bank_ram``
      - flop RAM of one bank with R read and W write ports
    * - ``pyr_byp``
-     - in-flight producers, write hold registers, fill delay line, skip
-       information, read-stage and issue-stage bypass, issue-port registers,
-       write lanes and completions
+     - skip information, write lanes and completions, with these submodules:
+
+       * ``pyr_byp_port``, in-flight producers, write hold register,
+         issue-port and completion registers of one port
+       * ``pyr_byp_fill``, fill delay line
+       * ``pyr_byp_operand``, read-stage and issue-stage bypass of one
+         operand slot
    * - ``pyr_flush``
      - the ROB-age compare of a flush against a set of held micro-ops, one
        instance per structure that holds micro-ops
    * - ``pyr_top``
      - parameter checks and wiring
 
-Shared encodings and derived widths are in ``rtl/pyr_defs.vh``, which every
-module includes after its parameter list. Every module takes the full
-parameter set of ``pyr_top``.
+Shared encodings and derived widths are in ``rtl/pyr_defs.vh``. Every module
+except ``pyr_bank_ram`` takes the full parameter set of ``pyr_top`` and
+includes that file after its parameter list. ``pyr_bank_ram`` takes only its
+rows, width and port counts.
 
 Unit interfaces
 ---------------
 
-Vectors hold one field per issue port, port p at ``[p*F +: F]``. Operand slot
-``2p + s`` is source s of port p. Bank read port ``b*READ_PORTS + k`` is port
-k of bank b. Widths are the names of ``pyr_defs.vh``.
+Vectors hold one field per issue port, port p at ``[p*F +: F]``, or one per
+queue entry in the same way. Operand slot ``2p + s`` is source s of port p.
+Bank read port ``b*READ_PORTS + k`` is port k of bank b. Widths are the names
+of ``pyr_defs.vh``.
+
+Queue (``pyr_iq`` and ``pyr_sched``)
+   Dispatch, entry contents and select between the queue and the scheduler.
+   ``disp_port``, ``disp_two_beat`` and ``sel_grant`` go to ``pyr_iq``, and
+   the other signals come from it.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Signal
+        - Width
+        - Meaning
+      * - ``disp_port``, ``disp_two_beat``
+        - W*PORT_BITS, W
+        - issue port bound to each dispatch slot, and whether the slot's
+          micro-op is a two-beat read
+      * - ``disp_write``, ``disp_entry``
+        - W, W*ENTRY_BITS
+        - the slot is written into the queue this cycle, and its entry
+      * - ``sel_grant``
+        - IQ_ENTRIES
+        - entries selected this cycle
+      * - ``entry_valid``, ``entry_waiting``
+        - IQ_ENTRIES
+        - the entry is allocated, and its micro-op waits for select rather
+          than being between select and the end of its read stage
+      * - ``entry_flush``
+        - IQ_ENTRIES
+        - the entry is removed by the flush of this cycle
+      * - ``entry_thread``, ``entry_rob``, ``entry_opcode``, ``entry_class``
+        - payload
+        - as dispatched
+      * - ``entry_src0_valid``, ``entry_src0_tag``, ``entry_src1_valid``,
+          ``entry_src1_tag``, ``entry_dest_valid``, ``entry_dest_tag``
+        - IQ_ENTRIES, IQ_ENTRIES*TAG_BITS
+        - sources and destination
+      * - ``entry_port``, ``entry_two_beat``
+        - IQ_ENTRIES*PORT_BITS, IQ_ENTRIES
+        - bound issue port and two-beat flag
+      * - ``port_count``
+        - W*OCCUPANCY_BITS
+        - queued micro-ops bound to each port, from a register
 
 Issue group (``pyr_sched`` to ``pyr_arb``, ``pyr_repair``, ``pyr_byp``)
    The issue-group register, valid in the arbitration cycle. A micro-op that
@@ -142,7 +197,8 @@ Issue group (``pyr_sched`` to ``pyr_arb``, ``pyr_repair``, ``pyr_byp``)
         - a load's own speculation slot, one-hot, zero for other classes
       * - ``ar_older``
         - W*W
-        - bit ``i*W+j``: the micro-op of port i is older than that of port j
+        - bit ``i*W+j`` is set when the micro-op of port i is older than that
+          of port j
       * - ``ar_dropped``
         - W
         - the micro-op was removed by the flush of its select cycle (to
@@ -160,7 +216,7 @@ Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
         - Meaning
       * - ``rd_valid``, ``rd_last``
         - W
-        - a micro-op is in the read stage; this is its last read cycle
+        - a micro-op is in the read stage, and this is its last read cycle
       * - ``rd_entry``, ``rd_thread``, ``rd_rob``, ``rd_opcode``, ``rd_class``
         - payload
         - as in arbitration
@@ -172,7 +228,7 @@ Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
         - destination
       * - ``rd_two_beat``, ``rd_hold``
         - W
-        - two-beat read; the write waits one cycle in the hold register
+        - two-beat read, and the write waits one cycle in the hold register
       * - ``rd_spec``, ``rd_spec_self``
         - W*SPEC_BITS
         - speculation bits, with hits of the arbitration cycle cleared
@@ -213,16 +269,16 @@ Repair (``pyr_repair`` to the others)
           flush)
       * - ``rd_pass``
         - W
-        - the read-stage micro-op leaves for its issue port; its entry is
+        - the read-stage micro-op leaves for its issue port and its entry is
           released, even when ``rd_flush`` is also set
       * - ``wake_withdraw``
         - W*WAKE_AGES
-        - bit ``p*WAKE_AGES + a - 1``: clear every source, and every recent
+        - bit ``p*WAKE_AGES + a - 1`` clears every source, and every recent
           broadcast, woken by lane p a cycles ago
       * - ``bcast_cancel``
         - W*CANCEL_SLOTS
-        - bit ``p*CANCEL_SLOTS + d``: the broadcast on lane p due in d cycles
-          must not happen (d = 0 gates this cycle's broadcast)
+        - bit ``p*CANCEL_SLOTS + d`` stops the broadcast on lane p due in d
+          cycles (d = 0 gates this cycle's broadcast)
       * - ``spec_hit``, ``spec_miss``
         - SPEC_BITS
         - resolutions applied this cycle
@@ -236,7 +292,7 @@ Bypass (``pyr_byp`` to the others)
         - Meaning
       * - ``ar_skip``
         - OPERANDS
-        - combinational in arbitration: the operand will come off the bypass
+        - the operand will come off the bypass, combinational in arbitration
       * - ``fill_bcast_valid``, ``fill_bcast_tag``, ``fill_bcast_thread``,
           ``fill_bcast_rob``
         - 1, TAG_BITS, THREAD_BITS, ROB_BITS
@@ -245,11 +301,13 @@ Bypass (``pyr_byp`` to the others)
           still broadcast (like the ALU lanes) and ``pyr_sched`` keeps it out
           of its records
       * - ``wr_valid``, ``wr_tag``, ``wr_data``
-        - COMPLETION_LANES, times TAG_BITS, times DATA_BITS
-        - writes at the end of this cycle: direct lanes, hold lanes, fill
+        - COMPLETION_LANES, COMPLETION_LANES*TAG_BITS,
+          COMPLETION_LANES*DATA_BITS
+        - writes at the end of this cycle, on the direct lanes, the hold lanes
+          and the fill lane
       * - ``wr_due``
         - COMPLETION_LANES
-        - from registers: the lane has its write slot this cycle, and only the
+        - the lane has its write slot this cycle, from registers, and only the
           flush or a missing result can clear its ``wr_valid``
 
 Other signals
