@@ -81,15 +81,16 @@ build is named.
        cancelled whatever its class.
      - ``two_beat_bypass`` (t1b4)
    * - Writes of one cycle come from three select cycles plus fills. A write
-       triple occurs in about 4% of cycles with a bank-rotating free list and
-       16% with random destinations, putting kills at 6 to 20%.
+       triple was estimated to occur in about 4% of cycles with a
+       bank-rotating free list and 16% with random destinations, putting
+       kills at 6 to 20%.
      - target
      - A write whose slot is full takes the bank's next slot through a
        per-port hold register, and is killed only if both are full.
      - ``write_triple_hold``, ``write_triple_kill``, ``load_write_kill``,
        ``throughput``, ``throughput_random_dest``
    * - A tag compare of 17 unwake tags in front of select made the
-       wakeup-select loop about 32 gate levels.
+       wakeup-select loop an estimated 32 gate levels.
      - timing
      - Each source records the lane and age of its wakeup, and withdrawal is
        an AND against registered kill state. A broadcast in a dispatch cycle
