@@ -453,8 +453,8 @@ Flush
 
 A flush removes every micro-op of ``s_flush_thread`` whose ROB id is younger
 than ``s_flush_rob``. The named micro-op stays. ROB ids compare with their wrap
-bit: id a is younger than id b when their wrap bits are equal and the index of
-a is greater, or their wrap bits differ and the index of a is smaller. The
+bit. Id a is younger than id b when their wrap bits are equal and the index of
+a is greater, or when their wrap bits differ and the index of a is smaller. The
 removal takes effect in the cycle the flush is presented, on the dispatch slots
 of that cycle, on every micro-op held in the block and on every fill held for a
 removed load. A removed micro-op never appears on an issue port after the flush
