@@ -26,7 +26,8 @@ Pipeline
      - up to W micro-ops written into free queue entries
    * - 0
      - select (IS)
-     - wakeup, oldest-first select per port, ALU tags broadcast
+     - wakeup, oldest-first select per port, tags of one-cycle micro-ops
+       broadcast
    * - 1
      - arbitrate (AR)
      - bypass skip, read sharing, bank port assignment, write-slot check,
@@ -298,8 +299,8 @@ Bypass (``pyr_byp`` to the others)
         - 1, TAG_BITS, THREAD_BITS, ROB_BITS
         - the fill lane broadcast, ``FILL_LEAD`` cycles before its write, from
           registers only, so a fill removed by the flush of the same cycle is
-          still broadcast (like the ALU lanes) and ``pyr_sched`` keeps it out
-          of its records
+          still broadcast (like a select-cycle broadcast) and ``pyr_sched``
+          keeps it out of its records
       * - ``wr_valid``, ``wr_tag``, ``wr_data``
         - COMPLETION_LANES, COMPLETION_LANES*TAG_BITS,
           COMPLETION_LANES*DATA_BITS
@@ -366,8 +367,8 @@ Select cycle
 ------------
 
 Wakeup, request, select and the broadcast of the selected one-cycle
-micro-ops (ALU, and a multiply of latency 1) form one loop that must close in
-a cycle. It is built as follows.
+micro-ops (every class of latency 1, which is ALU by default) form one loop
+that must close in a cycle. It is built as follows.
 
 * A source is cleared by ANDing its registered wake record and speculation
   bits with ``wake_withdraw`` and ``spec_miss``. No tag is compared again.
