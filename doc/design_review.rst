@@ -112,7 +112,7 @@ build is named.
        reduced size, and full-size synthesis keeps a stated slack margin.
      - No test, because this is a rule of the flow. ``make synth`` and
        ``make pnr`` run outside CI. ``make pnr UNIT=`` has laid out
-       ``pyr_arb_fill`` at default size, which misses hold by 5.1 ps on a
+       ``pyr_arb_fill`` at default size, where it misses hold by 5.1 ps on a
        block port, and ``pyr_repair`` on earlier RTL only. No layout of the
        block has completed (Pyracantha-RF, section Layout).
    * - A non-load class of latency 5 or 6 would set the scoreboard before its
