@@ -13,21 +13,33 @@ class pyr_test_skip_chain extends pyr_test_directed;
   // the one read of chain B in that bank never meets a second reader. The
   // chains are dispatched once the load has resolved, so that each group is
   // split over both ports.
-  task chains(int bank);
+  //
+  // With one read port per bank, the head of chain B is a two-beat read when
+  // the load's destination shares a bank with its other source. The beat is
+  // fixed at dispatch from the source banks, so the fill serving that operand
+  // does not save it, and chain B then starts one cycle after chain A.
+  task chains(int bank, int gate_bank);
     int tags[$];
     int other = (bank + 1) % cfg.banks;
     pyr_uop gate;
     pyr_uop chain[2][LINKS];
     int select;
+    bit head_beats;
     int start;
     int first;
     int last;
     int read_kills;
     int group_kills;
+    string heads;
 
     bank_sources(0, bank, 1, tags);
-    phase($sformatf("chain A writes bank %0d, chain B reads tag %0d there", bank, tags[0]));
-    gate = make_load(0, -1, -1, ANY_BANK, 0, 30);
+    phase($sformatf(
+          "chain A writes bank %0d, chain B reads tag %0d there, load writes bank %0d",
+          bank,
+          tags[0],
+          gate_bank
+          ));
+    gate = make_load(0, -1, -1, gate_bank, 0, 30);
     dispatch({gate});
     select = now() + 1;
     wait_until(select + 8);
@@ -40,11 +52,21 @@ class pyr_test_skip_chain extends pyr_test_directed;
     end
     settle("skip_chain");
 
-    // Both chains run side by side on the two ports, one link per cycle each
+    // Predict the head of chain B from its source banks
+    head_beats = cfg.read_ports == 1 && gate.dest_tag != tags[0] &&
+        cfg.bank(gate.dest_tag) == cfg.bank(tags[0]);
     start = chain[0][0].issue_cycle - chain[1][0].issue_cycle;
+    heads = $sformatf("%s and %s", where(chain[0][0]), where(chain[1][0]));
+
+    // Both chains run side by side on the two ports, one link per cycle each
     reached(fill_cycle(gate) >= 0, $sformatf("gate load missed: %s", where(gate)));
-    reached(chain[0][0].issued && chain[1][0].issued && start >= -1 && start <= 1, $sformatf(
-            "chains start within a cycle: %s and %s", where(chain[0][0]), where(chain[1][0])));
+    if (gate_bank == bank && cfg.read_ports == 1)
+      reached(head_beats, $sformatf("two-beat head of chain B: %s", heads));
+    expect_that(chain[0][0].issued && chain[1][0].issued && start == (head_beats ? -1 : 0),
+                $sformatf("chain B starts %0d cycles after chain A: %s", -start, heads));
+    if (head_beats)
+      expect_that(port_quiet(chain[1][0].issue_port, chain[1][0].issue_cycle - 1), $sformatf(
+                  "port of chain B quiet before its two-beat head: %s", heads));
     for (int link = 1; link < LINKS; link++) begin
       foreach (chain[c])
       expect_that(
@@ -55,8 +77,9 @@ class pyr_test_skip_chain extends pyr_test_directed;
 
     // No operand of either chain loses a read port
     first = chain[0][0].issue_cycle - 4;
-    last = chain[0][LINKS-1].issue_cycle + 1;
-    read_kills = events("read", first, last);
+    last  = chain[1][LINKS-1].issue_cycle + 1;
+    if (chain[0][LINKS-1].issue_cycle + 1 > last) last = chain[0][LINKS-1].issue_cycle + 1;
+    read_kills  = events("read", first, last);
     group_kills = events("group", first, last);
     expect_that(read_kills == 0 && group_kills == 0, $sformatf(
                 "%0d read kills and %0d following-group kills in cycles %0d to %0d",
@@ -76,6 +99,11 @@ class pyr_test_skip_chain extends pyr_test_directed;
       fail("this scenario needs bypass skip, single-cycle ALU, one thread and two issue ports");
       return;
     end
-    for (int bank = 0; bank < cfg.banks; bank++) chains(bank);
+
+    // Place the load's destination in chain B's read bank, then away from both chains
+    for (int bank = 0; bank < cfg.banks; bank++) begin
+      chains(bank, bank);
+      chains(bank, (bank + 2) % cfg.banks);
+    end
   endtask
 endclass
