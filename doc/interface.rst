@@ -339,7 +339,9 @@ back. The earliest select of a dependent is L cycles after its producer's.
 When ``READ_PORTS`` is 1, a micro-op whose two valid, distinct sources lie in
 one bank is a two-beat read. It reaches its issue port in cycle 4 instead of 3,
 its result arrives one cycle later accordingly, and its issue port shows no
-micro-op in the cycle before it.
+micro-op in the cycle before it. The rule looks at the source tags only, so a
+micro-op that takes one of those sources from the bypass is still a two-beat
+read.
 
 A register's bank is the low ``$clog2(BANKS)`` bits of its tag.
 
