@@ -85,8 +85,9 @@ layout in [syn/README.rst](syn/README.rst).
 The test command is `make test` (CI runs it as `make test COVERAGE=1`). The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
 (t1b4), two threads on 8 banks of 2R2W with a 4-wide issue (t2b8), six threads
 on 16 banks of 3R2W with long latencies (t6b16), eight threads on 32 banks of
-2R1W (t8b32), and the default without bypass skip (noskip) or without read
-sharing (noshare).
+2R1W (t8b32), the default without bypass skip (noskip), and the default
+without read sharing and with a one-cycle multiply on its own port
+(noshare).
 
 ## Continuous integration
 
@@ -157,7 +158,7 @@ combinational always block runs in every cycle, so its line points are hit by
 any test, and the branch figure tells more. The lines and branches missed are
 listed in the report.
 
-The cover points of the test plan are covergroups in
+The cover points are covergroups in
 `dv/coverage/pyr_cover.sv`, bound to `pyr_top`. Read their counts in the
 report, because `get_coverage()` returns 0 under Verilator 5.052.
 
@@ -183,13 +184,15 @@ workload is four threads of independent ALU, multiply and load micro-ops in the
 5:1:2 ratio of the ports, every source drawn uniformly from registers holding
 committed values, 90% load hits, and destinations from a free list that
 rotates over the banks in dispatch order (or uniformly random destinations for
-comparison). Only the `throughput` test asserts the three targets. The figures
-below are from the CI run named under Tests.
+comparison). Only the `throughput` test asserts the three targets. A micro-op
+counts as issued when the scheduler selects it, so the kill share is of the
+micro-ops selected (`perf_selected`). The figures below are from the CI run
+named under Tests.
 
 | Figure | Target | Rotating destinations | Random destinations |
 | --- | --- | --- | --- |
 | completed micro-ops per cycle | at least 7.0 | 7.640 | 7.630 |
-| bank-conflict kills (read, write and following group) | at most 4% of selected | 1.66% | 2.23% |
+| bank-conflict kills (read, write and following group) | at most 4% of issued micro-ops | 1.66% | 2.23% |
 | of which read, write, following group | | 0.21%, 0.00%, 1.45% | 0.21%, 0.06%, 1.95% |
 | gap to the unlimited-port model | within 3% | 1.42% (model 7.750) | 1.59% (model 7.753) |
 
@@ -223,8 +226,9 @@ in a per-dispatch serial number, so two producers never write equal values.
 Timing is at 384 MHz (2,604 ps) at the slow corner before placement. A unit
 run (`make synth UNIT=...`) takes the budgets of `syn/unit.sdc` for the
 signals between units, and the aim is a slack of at least 10% of the period
-(260 ps) on every path. Each figure names the commit of the RTL it was
-measured on. "Before" is the RTL at the start of this timing work.
+(260 ps) on every path. Each figure after names the commit of the RTL it was
+measured on. "Before" is the RTL at the start of this timing work, and where it
+names no commit, that commit was not recorded.
 
 | Unit (`make synth UNIT=`) | Before | After | Worst path after |
 | --- | --- | --- | --- |
