@@ -21,6 +21,13 @@
     .GUARD_KILLS(GUARD_KILLS), \
     .GUARD_WAIT(GUARD_WAIT)
 
+// The bypass checker also takes the producer slots of pyr_byp
+`define PYR_BYP_CHECK_PARAMS \
+    `PYR_CHECK_PARAMS, \
+    .DUE_SLOTS(DUE_SLOTS), \
+    .DUE_ISSUE(DUE_ISSUE), \
+    .DUE_LATE_ISSUE(DUE_LATE_ISSUE)
+
 // Port handshakes, issue and completion
 bind pyr_top pyr_top_chk #(`PYR_CHECK_PARAMS) u_top_chk (.*);
 
@@ -36,6 +43,9 @@ bind pyr_top pyr_progress_chk #(`PYR_CHECK_PARAMS) u_progress_chk (.*);
 // Progress guard inputs, span and bound, counting a flush as leaving
 bind pyr_sched pyr_guard_chk #(`PYR_CHECK_PARAMS) u_guard_chk (.*);
 
+// One producer per port in each cycle of the bypass skip compare
+bind pyr_byp pyr_byp_chk #(`PYR_BYP_CHECK_PARAMS) u_byp_chk (.*);
+
 // Bank read ports of the read stage
 bind pyr_arb pyr_bank_read_chk #(`PYR_CHECK_PARAMS) u_bank_read_chk (.*);
 
@@ -48,4 +58,5 @@ bind pyr_prf pyr_write_mon #(`PYR_CHECK_PARAMS) u_write_mon (.*);
 // Test plan cover points
 bind pyr_top pyr_cover #(`PYR_CHECK_PARAMS) u_cover (.*);
 
+`undef PYR_BYP_CHECK_PARAMS
 `undef PYR_CHECK_PARAMS
