@@ -358,11 +358,19 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   default and t2b8 builds. No test shows the W-wide counts (`perf_kill_read`,
   `perf_kill_write`, `perf_kill_group`, `perf_selected`) at W, and their limits
   are checked by the port checker only.
-- `pyr_byp` merges each port's read-stage and in-flight issue-cycle producer
-  into one tag before the skip compare, because a port delivers at most one
-  result per cycle. No checker asserts that the two never hold together.
-- In `skip_chain`, the second chain issues one cycle after the first once the
-  load's fill arrives. The test allows it, and the cause has not been traced.
+- The skip compare of `pyr_byp` merges each port's read-stage and in-flight
+  producer into one tag, because a port delivers at most one result per cycle.
+  The bound bypass checker asserts that the two never meet, in the issue-port
+  cycle (`skip_issue_one_producer`) and in the later cycle of a two-beat read
+  (`skip_late_one_producer`). Only a port that carries classes of different
+  latencies can break the rule, so the checks can fail on t1b4, t2b8 and the
+  proof build only, and `skip_late_one_producer` also needs a class of latency
+  2 on such a port, which no shipped build has. Both were seen to fire only on
+  a faulty copy of the RTL.
+- With one read port per bank, a micro-op whose two sources share a bank is a
+  two-beat read even when the bypass serves one of them, because the beat is
+  decided at dispatch from the tags. It then issues one cycle later than it
+  could, as `skip_chain` on t1b4 shows and checks.
 - `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
   each step, and no test comes near it. The longest wait measured was 73
   cycles (`guard_flush default iris`, on an earlier design). The bound relies
