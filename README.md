@@ -247,15 +247,23 @@ dispatch binding was merged, so its own worst path (-237.8 ps) is in the old
 binding. The `pyr_repair`, `pyr_iq` and `pyr_sched_bind` figures were taken
 before `syn/unit.sdc` moved `ar_kill` to 30% of the period.
 
-`make synth` of the full default build at commit 04ee4b5 (before the repair,
-datapath and scheduler changes of the table above) gave 944,572 cells and a
-worst slack of -598.3 ps (total -1,838 ns), against 961,000 cells and
--1,374 ps for the earlier scheduler. Its worst paths ran from `s_flush_rob`
-through the flush compare of `pyr_repair` into the speculation bits of
-`pyr_sched_wake`, the path that the repair change removed. In the same
-netlist, register-to-register paths had +80.8 ps, and paths from inputs other
-than the flush -206.5 ps (into the port counts of `pyr_iq`). The register file
-takes 517,310 of its cells, the scheduler 253,188 and the queue 87,942.
+`make synth` of the full default build at commit b7d4694 gives 840,068 cells
+and a worst setup slack of +141.9 ps at the slow corner before placement, with
+no negative slack on any path. The RTL of this release differs from b7d4694
+only in which ports broadcast a one-cycle class in their select cycle, and that
+choice is the same for the default build. The ten worst paths all run from
+`s_flush_rob` (an input at 30% of the period) into the per-port counts of
+`pyr_iq` (+141.9 ps to +219.0 ps). The register file takes 445,630 of the
+cells, the scheduler 256,044, the bypass 55,309, the queue 54,959, arbitration
+26,776 and repair 1,350. The unit figures above are tighter than the block
+figure because a unit run fixes every signal between units at its budget in
+`syn/unit.sdc`, and the paths of the block need not use those budgets in
+full.
+
+The same run at commit 04ee4b5, before the changes of the table above, gave
+944,572 cells and -598.3 ps (total -1,838 ns), with its worst paths from
+`s_flush_rob` through the flush compare of `pyr_repair` into the speculation
+bits of `pyr_sched_wake`.
 
 ### Layout
 
@@ -324,15 +332,13 @@ killed for its write slot. The outcome of each row is in
 
 Each line is a missed target, an open fault or a weakness, with its reason.
 
-- Full-size timing is not closed after two attempts. The best figures are in
-  the timing table above. The paths that still miss are the following-group
-  kill in `pyr_repair` (-178.1 ps), which reduces every read-stage conflict
-  bit of `pyr_arb` between a register at 20% of the period and the wakeup at
-  25%, the flush compare of the dispatch slots in the dispatch port binding
-  (-89.0 ps) and in `pyr_iq` (-32.5 ps), where `s_flush_rob` arrives at 30%
-  of the period and fans out to every slot, and the wakeup-select loop
-  (+224.9 ps) and the bypass completion valid (+229.8 ps), which meet the
-  clock but not the 10% margin. The full block has not been synthesized on the RTL of this release.
+- Full-size timing meets the clock (`make synth`, +141.9 ps before
+  placement) but not the aim of a 10% margin (260 ps). The unit runs, which
+  fix the signals between units at the budgets of `syn/unit.sdc`, still miss in
+  `pyr_repair` (-178.1 ps, the following-group kill from the read-stage
+  conflict bits to the wakeup withdrawal), in the dispatch port binding
+  (-89.0 ps) and in `pyr_iq` (-32.5 ps), both on the flush compare of the
+  dispatch slots. The full block has not been placed and routed at full size.
 - No layout of the block has completed after two attempts. Both were cut short
   by the machine, not by a timing miss: the first was stopped in detailed
   routing to free the machine, and the second ran out of memory in its second
