@@ -45,7 +45,7 @@ bind pyr_top pyr_bank_write_chk #(`PYR_CHECK_PARAMS) u_bank_write_chk (.*);
 // Every register file write, handed to the reference model
 bind pyr_prf pyr_write_mon #(`PYR_CHECK_PARAMS) u_write_mon (.*);
 
-// Test plan cover points
+// Cover points
 bind pyr_top pyr_cover #(`PYR_CHECK_PARAMS) u_cover (.*);
 
 `undef PYR_CHECK_PARAMS

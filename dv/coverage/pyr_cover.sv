@@ -1,4 +1,4 @@
-// Test plan cover points
+// Cover points
 
 module pyr_cover #(
     parameter THREADS = 4,
