@@ -31,6 +31,10 @@ module pyr_progress_chk #(
     input wire [THREADS*$clog2(IQ_ENTRIES)-1:0] guard_watch_entry,
     input wire perf_guard,
 
+    // Queue entries
+    input wire [IQ_ENTRIES-1:0] entry_valid,
+    input wire [IQ_ENTRIES-1:0] entry_flush,
+
     // Read stage
     input wire [ISSUE_WIDTH-1:0] rd_pass,
     input wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] rd_entry
@@ -57,6 +61,7 @@ module pyr_progress_chk #(
   for (genvar t = 0; t < THREADS; t++) begin : g_thread
     logic [ENTRY_BITS-1:0] entry;
     logic passed;
+    logic left;
     logic same;
     logic [WAIT_BITS-1:0] wait_reg;
 
@@ -64,6 +69,7 @@ module pyr_progress_chk #(
     assign same = watch_q[t] && entry_q[t*ENTRY_BITS+:ENTRY_BITS] == entry;
     assign waits[t*WAIT_BITS+:WAIT_BITS] = wait_reg;
     assign passes[t] = guard_watch_valid[t] && same && passed;
+    assign left = passed || entry_flush[entry] || !entry_valid[entry];
 
     always_comb begin
       passed = 1'b0;
@@ -72,9 +78,10 @@ module pyr_progress_chk #(
       end
     end
 
-    // Restart the count when the watch moves, drops or passes
+    // Restart the count when the watch moves or drops, or its micro-op
+    // leaves the queue through the read stage or a flush
     always_ff @(posedge clk) begin
-      if (rst || !guard_watch_valid[t] || passed) begin
+      if (rst || !guard_watch_valid[t] || left) begin
         wait_reg <= '0;
       end else if (!same) begin
         wait_reg <= WAIT_BITS'(1);

@@ -310,6 +310,8 @@ module pyr_sched_tb #(
       .guard_watch_valid(bus.guard_watch_valid),
       .guard_watch_entry(bus.guard_watch_entry),
       .perf_guard(bus.perf_guard),
+      .entry_valid(entry_valid),
+      .entry_flush(entry_flush),
       .rd_pass(bus.rd_pass),
       .rd_entry(bus.rd_entry)
   );
