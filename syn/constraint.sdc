@@ -5,18 +5,15 @@ set clk_period 2604
 create_clock -name clk -period $clk_period [get_ports clk]
 
 # Clock of the neighbouring registers
-# Registers outside the block hang on the same clock tree as those inside,
-# so port delays are counted from a virtual clock that reaches them with the
-# insertion delay of this block's tree. Counted from the clock port instead,
-# every input carries the whole insertion delay as a hold violation and as
-# setup credit once the tree is built. The reduced layout's tree reaches its
-# flops after 215 ps at the fast corner to 355 ps at the slow corner, and
-# 280 ps is taken for both. The real clock carries the same latency until the
-# tree replaces it, so timing before the tree is unchanged.
-set clk_insertion 280
-create_clock -name clk_io -period $clk_period
-set_clock_latency -source $clk_insertion [get_clocks clk_io]
-set_clock_latency $clk_insertion [get_clocks clk]
+# Registers outside the block hang on the same clock tree as those inside, so
+# port delays are counted from the clock pin of one register of the block.
+# Once the tree is built, that pin follows the tree's insertion delay at each
+# corner (about 140 ps at the fast corner and 280 ps at the slow corner in the
+# reduced layout), which a virtual clock of one latency cannot. Counted from
+# the clock port instead, every input would carry the whole insertion delay as
+# a hold violation and as setup credit. Which register is taken matters only
+# by its skew to the others.
+set io_reference [lindex [all_registers -clock_pins] 0]
 
 # Budget a group of ports
 # Delays are given as fractions of the period. A port of the group that the
@@ -27,15 +24,15 @@ proc port_budget {direction fraction_max fraction_min patterns} {
   if {[llength $ports] == 0} {
     return
   }
-  set period [get_property [get_clocks clk_io] period]
+  set period [get_property [get_clocks clk] period]
   set delay_max [expr {$period * $fraction_max}]
   set delay_min [expr {$period * $fraction_min}]
   if {$direction eq "in"} {
-    set_input_delay -max $delay_max -clock clk_io $ports
-    set_input_delay -min $delay_min -clock clk_io $ports
+    set_input_delay -max $delay_max -clock clk -reference_pin $::io_reference $ports
+    set_input_delay -min $delay_min -clock clk -reference_pin $::io_reference $ports
   } else {
-    set_output_delay -max $delay_max -clock clk_io $ports
-    set_output_delay -min $delay_min -clock clk_io $ports
+    set_output_delay -max $delay_max -clock clk -reference_pin $::io_reference $ports
+    set_output_delay -min $delay_min -clock clk -reference_pin $::io_reference $ports
   }
   foreach port $ports {
     set ::block_budget([get_full_name $port]) $direction
