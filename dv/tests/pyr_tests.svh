@@ -37,6 +37,7 @@
 `include "pyr_test_flush_load_at_select.svh"
 `include "pyr_test_flush_perf_counts.svh"
 `include "pyr_test_skip_chain.svh"
+`include "pyr_test_perf_wide_counts.svh"
 
 // Return the directed test of a name, or null for a name not listed here
 function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
@@ -179,6 +180,10 @@ function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
     end
     "skip_chain": begin
       pyr_test_skip_chain test = new(env);
+      return test;
+    end
+    "perf_wide_counts": begin
+      pyr_test_perf_wide_counts test = new(env);
       return test;
     end
     default: return null;
