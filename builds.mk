@@ -31,7 +31,8 @@ BUILD_t8b32 := -GTHREADS=8 -GBANKS=32 -GREAD_PORTS=2 -GWRITE_PORTS=1 \
   -GIQ_THREAD_CAP=16
 
 BUILD_noskip := -GBYPASS_SKIP=0
-BUILD_noshare := -GREAD_SHARE=0
+# the default without read sharing, with a one-cycle multiply on its own port
+BUILD_noshare := -GREAD_SHARE=0 -GLAT_MUL=1
 
 # proof build for SymbiYosys: 2 banks, 8-entry queue, and the shortest guard
 # wait with enough kills that its progress bound (47) is within reach
