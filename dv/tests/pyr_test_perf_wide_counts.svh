@@ -33,9 +33,9 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
 
   // With two write ports, the hold cycle of a micro-op of the longest latency
   // has one earlier claim at most (the fill claimed in its select cycle), so
-  // the oldest such micro-op keeps a slot. A group holds one whenever a port
-  // carries nothing else. Two-beat reads shift writes, so the limit is not
-  // lowered on builds that have them.
+  // the oldest such micro-op keeps a slot. A full group holds one whenever a
+  // port carries that class alone. Two-beat reads shift writes by a cycle, so
+  // builds that have them keep the limit at W.
   function int write_limit();
     if (cfg.write_ports == 1 || cfg.read_ports == 1) return cfg.issue_width;
     for (int p = 0; p < cfg.issue_width; p++) begin
@@ -75,8 +75,7 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
   endfunction
 
   // Read conflicts of a full group, then its following group
-  task read_phase();
-    int bank = $urandom_range(cfg.banks - 1);
+  task read_phase(int bank);
     int width = cfg.issue_width;
     int per_slot = (cfg.read_ports == 1) ? 1 : 2;
     int tags[8][$];
@@ -103,7 +102,7 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
       else victims.push_back(make(t, cls, first, second));
     end
 
-    // Independent micro-ops on every issue port in the next cycle
+    // Follow with independent micro-ops on every issue port
     for (int slot = 0; slot < width; slot++) begin
       int cls = port_class(slot);
       int t = slot % cfg.threads;
@@ -124,21 +123,8 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
     dispatch_at(select, followers);
     settle("perf_wide_counts read phase");
 
-    // Whole groups selected in two cycles
-    reached(events("selected", select, select) == width, $sformatf(
-            "perf_selected counts %0d at %0d, expected %0d",
-            events("selected", select, select),
-            select,
-            width
-            ));
-    reached(events("selected", select + 1, select + 1) == width, $sformatf(
-            "perf_selected counts %0d at %0d, expected %0d",
-            events("selected", select + 1, select + 1),
-            select + 1,
-            width
-            ));
-
-    // Losers and the following group are killed in the read cycle
+    // Check both groups, and the losers and followers killed in the read cycle
+    selects_full(select);
     survivors = 0;
     foreach (victims[i]) if (issued_at(victims[i], select + 3)) survivors++;
     expect_that(survivors == width - expected, $sformatf(
@@ -152,6 +138,22 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
     foreach (followers[i])
       expect_that(followers[i].completed, $sformatf("follower completes: %s", where(followers[i])));
   endtask
+
+  // Issued in a cycle and written from the result port or the hold register
+  function bit written(pyr_uop u, int issue, bit held);
+    int lane = held ? cfg.issue_width + u.issue_port : u.issue_port;
+    int write = issue + cfg.latency(u.cls) + int'(held);
+    return issued_at(u, issue) && u.complete_lane == lane && u.complete_cycle == write + 1;
+  endfunction
+
+  // Whole groups selected in two cycles
+  function void selects_full(int select);
+    for (int cycle = select; cycle <= select + 1; cycle++) begin
+      int count = events("selected", cycle, cycle);
+      reached(count == cfg.issue_width, $sformatf(
+              "perf_selected counts %0d at %0d, expected %0d", count, cycle, cfg.issue_width));
+    end
+  endfunction
 
   // Compare the kill counts of one cycle with the expected ones
   function void expect_counts(int cycle, int read, int write, int group, int miss, string what);
@@ -189,14 +191,13 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
     for (int p = 0; p < cfg.issue_width; p++) plan_add(0, port_class(p), 1);
   endfunction
 
-  function bit ports_are(int width, bit [23:0] classes);
-    if (cfg.issue_width != width) return 0;
+  // Ports, latencies and bank ports a plan was drawn up for
+  function bit build_is(int width, bit [23:0] classes, int alu, int mul, int load, int reads,
+                        int writes);
+    if (cfg.issue_width != width || cfg.read_ports != reads || cfg.write_ports != writes) return 0;
+    if (cfg.lat_alu != alu || cfg.lat_mul != mul || cfg.lat_load != load) return 0;
     for (int p = 0; p < width; p++) if (cfg.port_mask[p] != int'(classes[3*p+:3])) return 0;
     return 1;
-  endfunction
-
-  function bit latencies_are(int alu, int mul, int load);
-    return cfg.lat_alu == alu && cfg.lat_mul == mul && cfg.lat_load == load;
   endfunction
 
   // Earlier writes fill the victims' write cycles and hold cycles
@@ -204,24 +205,22 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
   // Each plan keeps result ports apart and leaves no earlier micro-op killed.
   // The fill write lag is that of fill_lag().
   function bit choose_plan();
-    if (cfg.write_ports == 2 && cfg.read_ports >= 2 && latencies_are(1, 3, 4) &&
-        ports_are(8, 24'o44211111)) begin
-      // Loads fill the ALU cycles, the multiply and a pair of loads overflow
-      // into the load cycle, and fills take the rest
-      fill_takes = {-2, -1};
-      plan_add(-3, LOAD, 1);
-      plan_add(-3, LOAD, 1);
-      plan_add(-2, LOAD, 1);
-      plan_add(-2, LOAD, 1);
-      plan_add(-1, MUL, 1);
-      plan_add(-1, LOAD, 1);
-      plan_add(-1, LOAD, 1);
+    if (build_is(8, 24'o44211111, 1, 3, 4, 4, 2)) begin
+      // Pairs of loads fill the ALU cycles and the multiply's write cycle, and
+      // the last pair overflows into its hold cycle beside a fill. Keep an
+      // earlier micro-op from holding into a cycle that a younger one of its
+      // group writes directly, because the block kills it there instead of
+      // holding it (write_hold_order).
+      fill_takes = {-3, -2, -1};
+      for (int offset = -3; offset <= -1; offset++) begin
+        plan_add(offset, LOAD, 1);
+        plan_add(offset, LOAD, 1);
+      end
       plan_victims();
       for (int p = 0; p < cfg.issue_width; p++) plan_add(1, port_class(p), 0);
       return 1;
     end
-    if (cfg.write_ports == 1 && cfg.read_ports == 1 && latencies_are(1, 3, 4) &&
-        ports_are(2, 24'o53)) begin
+    if (build_is(2, 24'o53, 1, 3, 4, 1, 1)) begin
       // A fill and a multiply take the single slot of both ALU cycles. The
       // follower on port 0 is a multiply, because an ALU would meet the
       // earlier multiply's result.
@@ -232,8 +231,7 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
       plan_add(1, ALU, 0);
       return 1;
     end
-    if (cfg.write_ports == 2 && cfg.read_ports == 2 && latencies_are(1, 5, 3) &&
-        ports_are(4, 24'o4311)) begin
+    if (build_is(4, 24'o4311, 1, 5, 3, 2, 2)) begin
       // Multiplies on port 2 and loads fill the four cycles with three fills.
       // ALU micro-ops on ports 0 and 1 keep the queue balanced, so that the
       // third victim ALU binds to port 2.
@@ -327,8 +325,7 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
   endfunction
 
   // Write conflicts of a full group, then its following group
-  task write_phase();
-    int bank = $urandom_range(cfg.banks - 1);
+  task write_phase(int bank);
     int width = cfg.issue_width;
     int expected = 0;
     int early_kills = 0;
@@ -338,26 +335,29 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
     pyr_uop group[$];
 
     if (!choose_plan()) begin
-      fail("no write plan for this build; plans exist for default, t1b4 and t2b8");
+      fail("no write plan for this build, only default, t1b4 and t2b8 have one");
       return;
     end
+
+    // Apply the binding and write slot rules to the plan
     bind_plan();
     claim_slots();
     foreach (plan_offset[i]) begin
       if (plan_offset[i] == 0 && plan_outcome[i] == KILLED) expected++;
       if (plan_offset[i] < 0 && plan_outcome[i] == KILLED) early_kills++;
     end
-    reached(plan_ports_apart() && early_kills == 0, "plan keeps ports apart and kills no earlier micro-op");
+    reached(plan_ports_apart() && early_kills == 0,
+            "plan keeps ports apart and kills no earlier micro-op");
     reached(expected == write_limit(), $sformatf(
             "write rule gives %0d kills for the group, the largest the interface allows is %0d",
             expected,
             write_limit()
             ));
 
-    // Missed loads whose fills are taken at the planned cycles
+    // Dispatch missed loads whose fills are taken at the planned cycles
     select = now() + 30;
     phase($sformatf(
-          "bank %0d: %0d fills, %0d earlier writes, victims selected at %0d, %0d expected killed",
+          "bank %0d: %0d fills, %0d earlier micro-ops, victims selected at %0d, %0d to be killed",
           bank,
           fill_takes.size(),
           plan_offset.size() - 2 * width,
@@ -372,7 +372,7 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
     end
     foreach (fills[i]) dispatch_at(select - 22 + i, {fills[i]});
 
-    // Earlier writes, victims and followers, one group per cycle
+    // Dispatch the earlier micro-ops, victims and followers, one group per cycle
     foreach (plan_offset[i]) begin
       int t = i % cfg.threads;
       int dest = plan_in_bank[i] ? bank : spare_bank(bank, i);
@@ -390,58 +390,38 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
     end
     settle("perf_wide_counts write phase");
 
-    // Setup as planned
+    // Check the setup against the plan
     foreach (fills[i])
       reached(fill_cycle(fills[i]) == select + fill_takes[i], $sformatf(
               "fill taken at %0d, planned %0d", fill_cycle(fills[i]), select + fill_takes[i]));
     foreach (plan_offset[i]) begin
       pyr_uop u = plan_uop[i];
       int issue = select + plan_offset[i] + 3;
-      int result = issue + cfg.latency(plan_class[i]);
+      bit held = plan_outcome[i] == HELD;
+      string how = held ? "held" : "direct";
       if (plan_offset[i] < 0) begin
         reached(issued_at(u, issue) && u.issue_port == plan_port[i], $sformatf(
                 "earlier write on port %0d at %0d: %s", plan_port[i], issue, where(u)));
         if (plan_in_bank[i])
-          expect_that(
-              (plan_outcome[i] == DIRECT) ?
-              (u.complete_lane == u.issue_port && u.complete_cycle == result + 1) :
-              (u.complete_lane == width + u.issue_port && u.complete_cycle == result + 2),
-              $sformatf(
-              "%s write in bank %0d: %s",
-              (plan_outcome[i] == DIRECT) ? "direct" : "held",
-              bank,
-              where(u)
-              ));
+          expect_that(written(u, issue, held), $sformatf(
+                      "%s write in bank %0d: %s", how, bank, where(u)));
       end else begin
         expect_that(u.issue_port == plan_port[i], $sformatf(
                     "bound to port %0d: %s", plan_port[i], where(u)));
       end
     end
-    reached(events("selected", select, select) == width, $sformatf(
-            "perf_selected counts %0d at %0d, expected %0d",
-            events("selected", select, select),
-            select,
-            width
-            ));
-    reached(events("selected", select + 1, select + 1) == width, $sformatf(
-            "perf_selected counts %0d at %0d, expected %0d",
-            events("selected", select + 1, select + 1),
-            select + 1,
-            width
-            ));
-    expect_that(events("kills", select - 24, select + 1) == 0, $sformatf(
-                "no kills before the victims' read cycle, %0d counted",
-                events("kills", select - 24, select + 1)
-                ));
+    selects_full(select);
+    early_kills = events("kills", select - 24, select + 1);
+    expect_that(early_kills == 0, $sformatf(
+                "no kills before the victims' read cycle, %0d counted", early_kills));
 
-    // Victims lose their slots in the read cycle, the followers with them
+    // Check the victims and followers killed in the read cycle
     foreach (plan_offset[i]) begin
       pyr_uop u = plan_uop[i];
       if (plan_offset[i] == 0 && plan_outcome[i] == KILLED)
         expect_that(!issued_at(u, select + 3), $sformatf("victim killed: %s", where(u)));
       if (plan_offset[i] == 0 && plan_outcome[i] == HELD)
-        expect_that(issued_at(u, select + 3) && u.complete_lane == width + u.issue_port,
-                    $sformatf("victim held: %s", where(u)));
+        expect_that(written(u, select + 3, 1), $sformatf("victim held: %s", where(u)));
       if (plan_offset[i] == 1)
         expect_that(!issued_at(u, select + 4), $sformatf("follower killed: %s", where(u)));
       expect_that(u.completed, $sformatf("completes: %s", where(u)));
@@ -450,6 +430,7 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
   endtask
 
   virtual task body();
+    int bank = $urandom_range(cfg.banks - 1);
     phase($sformatf(
           "largest counts: selected %0d, read %0d, write %0d, group %0d",
           cfg.issue_width,
@@ -457,7 +438,9 @@ class pyr_test_perf_wide_counts extends pyr_test_directed;
           write_limit(),
           cfg.issue_width
           ));
-    read_phase();
-    write_phase();
+
+    // Use another bank for the writes, because the source tags fill the read bank
+    read_phase(bank);
+    write_phase(other_bank(bank));
   endtask
 endclass

@@ -38,6 +38,7 @@
 `include "pyr_test_flush_perf_counts.svh"
 `include "pyr_test_skip_chain.svh"
 `include "pyr_test_perf_wide_counts.svh"
+`include "pyr_test_write_hold_order.svh"
 
 // Return the directed test of a name, or null for a name not listed here
 function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
@@ -184,6 +185,10 @@ function automatic pyr_test_base pyr_directed_test(string name, pyr_tb_env env);
     end
     "perf_wide_counts": begin
       pyr_test_perf_wide_counts test = new(env);
+      return test;
+    end
+    "write_hold_order": begin
+      pyr_test_write_hold_order test = new(env);
       return test;
     end
     default: return null;

@@ -209,7 +209,7 @@ release; later commits change documents only), with an empty HOME on an
 | formal | 690 | 568 | `7 passed, 0 failed` |
 | mutants | 776 | 1,138 | 27 killed, 0 survived, 2 equivalent, 1 waived |
 
-No test is listed as a known failure. On a 2-core machine the run would take
+No test was listed as a known failure in that run. On a 2-core machine the run would take
 at least the processor seconds over two, about an hour. That is an estimate
 and has not been measured.
 
@@ -350,10 +350,28 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   model header then changes and the whole model is compiled again, which takes
   one to two minutes instead of seconds. `dv/mutants/run.sh` reads its tables
   from the working tree, so an uncommitted edit enters a run.
-- `miss_kill_count` shows the largest `perf_kill_miss` count (2W) on the
-  default and t2b8 builds. No test shows the W-wide counts (`perf_kill_read`,
-  `perf_kill_write`, `perf_kill_group`, `perf_selected`) at W, and their limits
-  are checked by the port checker only.
+- The interface gives W as the limit of `perf_kill_read` and
+  `perf_kill_write`, but its own rules keep both lower on some builds. The
+  oldest micro-op of a group always gets its read ports, and with four read
+  ports the second one does too, so `perf_kill_read` reaches W - 1, or W - 2
+  with four read ports (6 on the default build). With two write ports, a
+  micro-op of the longest latency finds at most one earlier claim in its hold
+  cycle, so `perf_kill_write` reaches W - 1 when a port carries only that
+  class (7 on the default build). The `perf_wide_counts` test asserts these
+  values and shows `perf_selected` and `perf_kill_group` at W. It runs on the
+  default, t1b4 and t2b8 builds only, because its write scenario is planned
+  for each of them. `miss_kill_count` shows `perf_kill_miss` at 2W on the
+  default and t2b8 builds.
+- `write_hold_order` fails on the default build and is listed in
+  `dv/tests/known_failures.txt`. A multiply and two loads are selected
+  together, and the multiply finds its write cycle full in a bank where the
+  loads write one cycle later. The block kills the multiply and writes both
+  loads directly. The write port rule (Pyracantha-RF interface, section Where
+  requests meet) takes the group in age order, so the multiply should take a
+  slot of the next cycle and the younger load should be held. Any group in
+  which an older micro-op holds into the direct write cycle of a younger one
+  in the same bank is affected. `perf_wide_counts` keeps its writes clear of
+  this case.
 - `pyr_byp` merges each port's read-stage and in-flight issue-cycle producer
   into one tag before the skip compare, because a port delivers at most one
   result per cycle. No checker asserts that the two never hold together.
