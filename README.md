@@ -366,12 +366,12 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   `dv/tests/known_failures.txt`. A multiply and two loads are selected
   together, and the multiply finds its write cycle full in a bank where the
   loads write one cycle later. The block kills the multiply and writes both
-  loads directly. The write port rule (Pyracantha-RF interface, section Where
-  requests meet) takes the group in age order, so the multiply should take a
-  slot of the next cycle and the younger load should be held. Any group in
-  which an older micro-op holds into the direct write cycle of a younger one
-  in the same bank is affected. `perf_wide_counts` keeps its writes clear of
-  this case.
+  loads directly, so the younger direct writes win over the older micro-op's
+  hold. The write port rule (Pyracantha-RF interface, section Where requests
+  meet) takes the group in age order and does not put direct writes before
+  holds, so the test expects the multiply to be held and the younger load to
+  be held after it. Either the block or the rule must change.
+  `perf_wide_counts` keeps its writes clear of this case.
 - `pyr_byp` merges each port's read-stage and in-flight issue-cycle producer
   into one tag before the skip compare, because a port delivers at most one
   result per cycle. No checker asserts that the two never hold together.
