@@ -85,8 +85,9 @@ layout in [syn/README.rst](syn/README.rst).
 The test command is `make test` (CI runs it as `make test COVERAGE=1`). The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
 (t1b4), two threads on 8 banks of 2R2W with a 4-wide issue (t2b8), six threads
 on 16 banks of 3R2W with long latencies (t6b16), eight threads on 32 banks of
-2R1W (t8b32), and the default without bypass skip (noskip) or without read
-sharing (noshare).
+2R1W (t8b32), the default without bypass skip (noskip), and the default
+without read sharing and with a one-cycle multiply on its own port
+(noshare).
 
 ## Continuous integration
 
@@ -157,7 +158,7 @@ combinational always block runs in every cycle, so its line points are hit by
 any test, and the branch figure tells more. The lines and branches missed are
 listed in the report.
 
-The cover points of the test plan are covergroups in
+The cover points are covergroups in
 `dv/coverage/pyr_cover.sv`, bound to `pyr_top`. Read their counts in the
 report, because `get_coverage()` returns 0 under Verilator 5.052.
 
@@ -183,13 +184,15 @@ workload is four threads of independent ALU, multiply and load micro-ops in the
 5:1:2 ratio of the ports, every source drawn uniformly from registers holding
 committed values, 90% load hits, and destinations from a free list that
 rotates over the banks in dispatch order (or uniformly random destinations for
-comparison). Only the `throughput` test asserts the three targets. The figures
-below are from the CI run named under Tests.
+comparison). Only the `throughput` test asserts the three targets. A micro-op
+counts as issued when the scheduler selects it, so the kill share is of the
+micro-ops selected (`perf_selected`). The figures below are from the CI run
+named under Tests.
 
 | Figure | Target | Rotating destinations | Random destinations |
 | --- | --- | --- | --- |
 | completed micro-ops per cycle | at least 7.0 | 7.640 | 7.630 |
-| bank-conflict kills (read, write and following group) | at most 4% of selected | 1.66% | 2.23% |
+| bank-conflict kills (read, write and following group) | at most 4% of issued micro-ops | 1.66% | 2.23% |
 | of which read, write, following group | | 0.21%, 0.00%, 1.45% | 0.21%, 0.06%, 1.95% |
 | gap to the unlimited-port model | within 3% | 1.42% (model 7.750) | 1.59% (model 7.753) |
 
@@ -209,9 +212,9 @@ release; later commits change documents only), with an empty HOME on an
 | formal | 690 | 568 | `7 passed, 0 failed` |
 | mutants | 776 | 1,138 | 27 killed, 0 survived, 2 equivalent, 1 waived |
 
-No test was listed as a known failure in that run. On a 2-core machine the run would take
-at least the processor seconds over two, about an hour. That is an estimate
-and has not been measured.
+No test was listed as a known failure in that run. On a 2-core machine the
+run would take at least the processor seconds over two, about an hour. That
+is an estimate and has not been measured.
 
 The reference model checks every operand delivered, every completion and,
 through a write monitor bound at the register file's write lanes, every write
@@ -223,8 +226,9 @@ in a per-dispatch serial number, so two producers never write equal values.
 Timing is at 384 MHz (2,604 ps) at the slow corner before placement. A unit
 run (`make synth UNIT=...`) takes the budgets of `syn/unit.sdc` for the
 signals between units, and the aim is a slack of at least 10% of the period
-(260 ps) on every path. Each figure names the commit of the RTL it was
-measured on. "Before" is the RTL at the start of this timing work.
+(260 ps) on every path. Each figure after names the commit of the RTL it was
+measured on. "Before" is the RTL at the start of this timing work, and where it
+names no commit, that commit was not recorded.
 
 | Unit (`make synth UNIT=`) | Before | After | Worst path after |
 | --- | --- | --- | --- |
@@ -243,15 +247,23 @@ dispatch binding was merged, so its own worst path (-237.8 ps) is in the old
 binding. The `pyr_repair`, `pyr_iq` and `pyr_sched_bind` figures were taken
 before `syn/unit.sdc` moved `ar_kill` to 30% of the period.
 
-`make synth` of the full default build at commit 04ee4b5 (before the repair,
-datapath and scheduler changes of the table above) gave 944,572 cells and a
-worst slack of -598.3 ps (total -1,838 ns), against 961,000 cells and
--1,374 ps for the earlier scheduler. Its worst paths ran from `s_flush_rob`
-through the flush compare of `pyr_repair` into the speculation bits of
-`pyr_sched_wake`, the path that the repair change removed. In the same
-netlist, register-to-register paths had +80.8 ps, and paths from inputs other
-than the flush -206.5 ps (into the port counts of `pyr_iq`). The register file
-takes 517,310 of its cells, the scheduler 253,188 and the queue 87,942.
+`make synth` of the full default build at commit b7d4694 gives 840,068 cells
+and a worst setup slack of +141.9 ps at the slow corner before placement, with
+no negative slack on any path. The RTL of this release differs from b7d4694
+only in which ports broadcast a one-cycle class in their select cycle, and that
+choice is the same for the default build. The ten worst paths all run from
+`s_flush_rob` (an input at 30% of the period) into the per-port counts of
+`pyr_iq` (+141.9 ps to +219.0 ps). The register file takes 445,630 of the
+cells, the scheduler 256,044, the bypass 55,309, the queue 54,959, arbitration
+26,776 and repair 1,350. The unit figures above are tighter than the block
+figure because a unit run fixes every signal between units at its budget in
+`syn/unit.sdc`, and the paths of the block need not use those budgets in
+full.
+
+The same run at commit 04ee4b5, before the changes of the table above, gave
+944,572 cells and -598.3 ps (total -1,838 ns), with its worst paths from
+`s_flush_rob` through the flush compare of `pyr_repair` into the speculation
+bits of `pyr_sched_wake`.
 
 ### Layout
 
@@ -320,15 +332,13 @@ killed for its write slot. The outcome of each row is in
 
 Each line is a missed target, an open fault or a weakness, with its reason.
 
-- Full-size timing is not closed after two attempts. The best figures are in
-  the timing table above. The paths that still miss are the following-group
-  kill in `pyr_repair` (-178.1 ps), which reduces every read-stage conflict
-  bit of `pyr_arb` between a register at 20% of the period and the wakeup at
-  25%, the flush compare of the dispatch slots in the dispatch port binding
-  (-89.0 ps) and in `pyr_iq` (-32.5 ps), where `s_flush_rob` arrives at 30%
-  of the period and fans out to every slot, and the wakeup-select loop
-  (+224.9 ps) and the bypass completion valid (+229.8 ps), which meet the
-  clock but not the 10% margin. The full block has not been synthesized on the RTL of this release.
+- Full-size timing meets the clock (`make synth`, +141.9 ps before
+  placement) but not the aim of a 10% margin (260 ps). The unit runs, which
+  fix the signals between units at the budgets of `syn/unit.sdc`, still miss in
+  `pyr_repair` (-178.1 ps, the following-group kill from the read-stage
+  conflict bits to the wakeup withdrawal), in the dispatch port binding
+  (-89.0 ps) and in `pyr_iq` (-32.5 ps), both on the flush compare of the
+  dispatch slots. The full block has not been placed and routed at full size.
 - No layout of the block has completed after two attempts. Both were cut short
   by the machine, not by a timing miss: the first was stopped in detailed
   routing to free the machine, and the second ran out of memory in its second
@@ -372,11 +382,19 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   holds, so the test expects the multiply to be held and the younger load to
   be held after it. Either the block or the rule must change.
   `perf_wide_counts` keeps its writes clear of this case.
-- `pyr_byp` merges each port's read-stage and in-flight issue-cycle producer
-  into one tag before the skip compare, because a port delivers at most one
-  result per cycle. No checker asserts that the two never hold together.
-- In `skip_chain`, the second chain issues one cycle after the first once the
-  load's fill arrives. The test allows it, and the cause has not been traced.
+- The skip compare of `pyr_byp` merges each port's read-stage and in-flight
+  producer into one tag, because a port delivers at most one result per cycle.
+  The bound bypass checker asserts that the two never meet, in the issue-port
+  cycle (`skip_issue_one_producer`) and in the later cycle of a two-beat read
+  (`skip_late_one_producer`). Only a port that carries classes of different
+  latencies can break the rule, so the checks can fail on t1b4, t2b8 and the
+  proof build only, and `skip_late_one_producer` also needs a class of latency
+  2 on such a port, which no shipped build has. Both were seen to fire only on
+  a faulty copy of the RTL.
+- With one read port per bank, a micro-op whose two sources share a bank is a
+  two-beat read even when the bypass serves one of them, because the beat is
+  decided at dispatch from the tags. It then issues one cycle later than it
+  could, as `skip_chain` on t1b4 shows and checks.
 - `PROGRESS_BOUND` (287 cycles on the default build) adds up the worst case of
   each step, and no test comes near it. The longest wait measured was 73
   cycles (`guard_flush default iris`, on an earlier design). The bound relies
