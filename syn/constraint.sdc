@@ -8,8 +8,8 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Registers outside the block hang on the same clock tree as those inside, so
 # port delays are counted from the clock pin of one register of the block.
 # Once the tree is built, that pin follows the tree's insertion delay at each
-# corner (about 140 ps at the fast corner and 280 ps at the slow corner in the
-# reduced layout), which a virtual clock of one latency cannot. Counted from
+# corner (about 140 ps at the fast corner and 230 to 260 ps at the slow corner
+# in the reduced layout), which a virtual clock of one latency cannot. Counted from
 # the clock port instead, every input would carry the whole insertion delay as
 # a hold violation and as setup credit. Which register is taken matters only
 # by its skew to the others.

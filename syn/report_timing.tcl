@@ -38,8 +38,7 @@ if {[array exists ::unit_budget_report]} {
 # printed as they are and not passed through format_time.
 puts $report "wns [format %.1f [sta::worst_slack -max]]"
 puts $report "tns [format %.1f [sta::total_negative_slack -max]]"
-# Take the ten worst over both path groups, because ports are timed on the
-# virtual clock and registers on the real one.
+# Take the ten worst over every path group
 set paths [find_timing_paths -path_delay max -group_path_count 10 -sort_by_slack]
 foreach path [lrange $paths 0 9] {
   set start [get_full_name [get_property $path startpoint]]
