@@ -511,9 +511,11 @@ but the tests depend on it.
    * - bank write port
      - a write slot already claimed and the group's writes to the same bank
        and cycle
-     - earlier claims win, then the group in age order, and a loser takes
-       the same bank's slot one cycle later if one is free and is killed
-       otherwise
+     - earlier claims win, then the group in age order. A loser is held to
+       the same bank's slot one cycle later if one is left there after the
+       earlier claims, after every micro-op of the group that writes that bank
+       in that cycle without a hold (older or younger), and after the older
+       losers held before it. Otherwise it is killed.
    * - bank write port
      - a fill
      - claims a cycle no micro-op can claim yet, so it always gets a slot

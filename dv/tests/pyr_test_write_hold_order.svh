@@ -46,16 +46,17 @@ class pyr_test_write_hold_order extends pyr_test_directed;
       reached(written(first[i], select + 3, 0), $sformatf(
               "first loads written directly: %s", where(first[i])));
 
-    // Check the age order. The multiply takes a slot of the next cycle before
-    // the loads, and the younger load is held.
+    // Check the hold rank. A held write comes after every write of the group
+    // that falls in its later cycle without a hold, younger ones too, so both
+    // loads take that cycle and the multiply is killed.
     kills = events("write", select + 3, select + 3);
-    expect_that(kills == 0, $sformatf("%0d write kills in the group's read cycle", kills));
-    expect_that(written(multiply, select + 4, 1), $sformatf(
-                "multiply held one cycle: %s", where(multiply)));
+    expect_that(kills == 1, $sformatf("%0d write kills in the group's read cycle", kills));
+    expect_that(!issued_at(multiply, select + 4), $sformatf(
+                "multiply killed, not issued in the group's cycle: %s", where(multiply)));
     expect_that(written(load[0], select + 4, 0), $sformatf(
                 "older load written directly: %s", where(load[0])));
-    expect_that(written(load[1], select + 4, 1), $sformatf(
-                "younger load held one cycle: %s", where(load[1])));
+    expect_that(written(load[1], select + 4, 0), $sformatf(
+                "younger load written directly: %s", where(load[1])));
   endtask
 
   // Issued in a cycle and written from the result port or the hold register

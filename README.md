@@ -372,16 +372,6 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   default, t1b4 and t2b8 builds only, because its write scenario is planned
   for each of them. `miss_kill_count` shows `perf_kill_miss` at 2W on the
   default and t2b8 builds.
-- `write_hold_order` fails on the default build and is listed in
-  `dv/tests/known_failures.txt`. A multiply and two loads are selected
-  together, and the multiply finds its write cycle full in a bank where the
-  loads write one cycle later. The block kills the multiply and writes both
-  loads directly, so the younger direct writes win over the older micro-op's
-  hold. The write port rule (Pyracantha-RF interface, section Where requests
-  meet) takes the group in age order and does not put direct writes before
-  holds, so the test expects the multiply to be held and the younger load to
-  be held after it. Either the block or the rule must change.
-  `perf_wide_counts` keeps its writes clear of this case.
 - The skip compare of `pyr_byp` merges each port's read-stage and in-flight
   producer into one tag, because a port delivers at most one result per cycle.
   The bound bypass checker asserts that the two never meet, in the issue-port
