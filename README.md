@@ -116,7 +116,7 @@ the end CI prints the wall and processor time and the summary line of every
 stage, an estimate of the time on two cores, and the tail of each failing log.
 Every Verilator model of the run is compiled through ccache, so that a mutant
 build can reuse the objects of its baseline build. In the run of this release
-the cache served 76 of 2,681 compiles.
+the cache served 76 of 2,716 compiles.
 
 `make test` verilates each build of `builds.mk` once, compiles it at `-Og` in
 split files, and starts the tests of a build as soon as that build is ready,
@@ -152,7 +152,7 @@ parsed. Lines left out of the count are listed with their reasons in
 `dv/coverage/exclusions.tsv`, and the report prints every exclusion.
 
 In the CI run of this release (see Tests), the report counted 611 lines and
-202 branches in 20 files of `rtl/` over 38 default and 8 t1b4 runs, and hit
+202 branches in 20 files of `rtl/` over 40 default and 9 t1b4 runs, and hit
 604 lines (98.9%), 199 branches (98.5%) and all 51 cover points. A
 combinational always block runs in every cycle, so its line points are hit by
 any test, and the branch figure tells more. The lines and branches missed are
@@ -198,23 +198,24 @@ named under Tests.
 
 ### Tests
 
-A clean-clone `bash .ci/run` at commit a61822d (the RTL and tests of this
-release; later commits change documents only), with an empty HOME on an
-8-core machine that ran one synthesis beside it, passed every stage in 1,008 s
-(16.8 minutes) and 7,050 processor seconds.
+A clean-clone `bash .ci/run --jobs 6` at commit f595050 (the RTL, tests and
+constraints of this release), with an empty HOME on an 8-core machine whose
+layout run (`make pnr`) was routing beside it, passed every stage in 1,708 s
+(28.5 minutes) and 7,121 processor seconds. The earlier run at a61822d, with
+all 8 jobs and one synthesis beside it, took 1,008 s.
 
 | Stage | Seconds | Processor seconds | Result |
 | --- | --- | --- | --- |
-| lint | 373 | 441 | every build clean |
-| elab | 179 | 321 | every build clean |
-| test | 1,006 | 4,580 | `109 passed, 0 failed` (58 top-level tests over the seven builds, and the unit tests of `pyr_arb`, `pyr_sched` and the reference model) |
-| coverage | 2 | 2 | lines 98.9%, branches 98.5%, 51 of 51 cover points hit |
-| formal | 690 | 568 | `7 passed, 0 failed` |
-| mutants | 776 | 1,138 | 27 killed, 0 survived, 2 equivalent, 1 waived |
+| lint | 543 | 400 | every build clean |
+| elab | 196 | 264 | every build clean |
+| test | 1,704 | 4,812 | `113 passed, 0 failed` (62 top-level tests over the seven builds, and 51 unit tests of `pyr_arb`, `pyr_sched` and the reference model) |
+| coverage | 4 | 3 | lines 98.9%, branches 98.5%, 51 of 51 cover points hit |
+| formal | 739 | 529 | `7 passed, 0 failed` |
+| mutants | 917 | 1,113 | 27 killed, 0 survived, 2 equivalent, 1 waived |
 
-No test was listed as a known failure in that run. On a 2-core machine the
-run would take at least the processor seconds over two, about an hour. That
-is an estimate and has not been measured.
+No test is listed as a known failure. On a 2-core machine the run would take
+at least the processor seconds over two, about an hour. That is an estimate
+and has not been measured.
 
 The reference model checks every operand delivered, every completion and,
 through a write monitor bound at the register file's write lanes, every write
