@@ -312,17 +312,18 @@ bound, which is 47 cycles at the proof build (depth 47, induction closing at
 property also runs as a concurrent assertion in the bound checkers of every
 `make test` build, `formal/check_twins.sh` fires one of them on a faulty copy
 of the RTL, and `formal/run_faults.sh` shows with 13 planted bugs that each
-task can fail. On the RTL of this release (795284b) all seven tasks passed in
-893 s. The tasks, depths and faults are in [formal/README.rst](formal/README.rst).
+task can fail. In the CI run of this release (f595050) all seven tasks passed
+in 739 s. The tasks, depths and faults are in
+[formal/README.rst](formal/README.rst).
 
 ### Mutants
 
 `make mutants` runs the one-line faults of `dv/mutants/mutants.tsv` (these are
 deliberate test bugs, applied to copies only), each against its own test on
-the smallest build that reaches its line. On the RTL of this release (7b47f11)
-the 30 live rows ended with 27 killed, 2 shown equivalent with eqy and 1
-waived, in 15 minutes of wall time and 22 minutes of processor time at two
-jobs. Rows m08, m31, m35 and m36 are marked removed because their lines are
+the smallest build that reaches its line. In the CI run of this release
+(f595050) the 30 live rows ended with 27 killed, 2 shown equivalent with eqy
+and 1 waived, in 15 minutes of wall time and 19 minutes of processor time at
+two jobs. Rows m08, m31, m35 and m36 are marked removed because their lines are
 gone, and m42 to m44 were drawn in their place. The `skip_chain` test was
 added for m35, which made a consumer of a read-stage ALU producer take a bank
 read port, and the `load_write_kill` test for the cover point of a load
