@@ -110,11 +110,11 @@ build is named.
      - minor
      - Units under 40,000 cells are laid out at default size, the block at a
        reduced size, and full-size synthesis keeps a stated slack margin.
-     - No test, because this is a rule of the flow. ``make synth`` and
-       ``make pnr`` run outside CI. ``make pnr UNIT=`` has laid out
-       ``pyr_arb_fill`` at default size, where it misses hold by 5.1 ps on a
-       block port, and ``pyr_repair`` on earlier RTL only. No layout of the
-       block has completed (Pyracantha-RF, section Layout).
+     - No test, because this is a rule of the flow. ``make synth`` times
+       the full build and ``make pnr`` lays out the reduced block, both
+       outside CI (Pyracantha-RF, sections Timing before placement and
+       Layout). ``make pnr UNIT=`` has laid out ``pyr_arb_fill`` at default
+       size, and ``pyr_repair`` on earlier RTL only.
    * - A non-load class of latency 5 or 6 would set the scoreboard before its
        own broadcast.
      - data corruption

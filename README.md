@@ -7,6 +7,12 @@ stand in for a 16-read, 8-write array. It targets ASAP7 at 384 MHz. The RTL is
 Verilog-2005 and the testbench is class-based SystemVerilog for Verilator
 5.052.
 
+This is release 1.0. Its RTL and constraints passed `make pnr` at commit
+81dcbb0 (later commits change only comments of the constraints), and its RTL,
+tests and constraints passed CI at commit f595050 (later commits change
+documents only). The figures under Measured results are from those two runs
+unless they name another commit.
+
 ```
  dispatch (W slots)                                        flush
       |                                                      |
@@ -269,34 +275,48 @@ bits of `pyr_sched_wake`.
 ### Layout
 
 `make pnr` lays out the whole block at a reduced size through the stock flow
-at both corners (2 threads, 128 registers of 32 bits, 4 banks of 1R1W, 2-wide
-issue, 8-entry queue, three classes on two ports; the smallest legal sizes
-that keep every feature and the two-thread gate-level program). At 0815abd
-(RTL of 04ee4b5) it synthesizes to 39,620 cells (5,580 um2), and on the RTL of
-this release to 40,109 cells. The netlist passes both gate-level tests in
-Icarus with the ASAP7 cell models: `reset`, which starts from X and checks that
-every ready, valid and completion output is known after reset, and
-`directed`, a top-level program of 13 micro-ops on two threads with a load hit
-and miss, a fill and a flush. This holds at 0815abd, 36d31cd and 7b47f11.
+at both corners, with 2 threads, 128 registers of 32 bits, 4 banks of 1R1W, a
+2-wide issue and an 8-entry queue. These are the smallest legal sizes that
+keep every feature and the two-thread gate-level program. The multiply has
+port 0 to itself at latency 1, and ALU and loads share port 1. The full build
+is over 800,000 cells, far past the 40,000 that the flow lays out in
+reasonable time.
 
-No layout of the block has completed. The run at 0815abd reached global
-routing with 42,638 instances (5,874.5 um2), a worst setup slack of +8.86 ps
-at the slow corner and a worst hold slack of +11.32 ps at the fast corner. Its
-first detailed routing pass left 12,460 violations, mostly end-of-line
-keep-outs on M2, and the second was at 4,499 after 90% of the die when the
-router ran out of memory (14.7 GB resident with four threads). Those figures
-are against the constraints of 0815abd, which counted port delays from the
-clock port. The constraints now count them from a virtual clock with the
-clock tree's latency, and no block layout has run with them.
+At commit 81dcbb0 (the RTL and constraints of this release) `make pnr` passed
+in 55 minutes with `NUM_CORES=6`, while the CI run of this release shared the
+machine. Its detailed router peaked at 15.1 GB.
+
+| Figure | Target | Result |
+| --- | --- | --- |
+| cells after synthesis | under 40,000 | 39,345 |
+| cells after routing, fill and tap cells apart | | 37,141 (83,476 fill and tap) |
+| cell area | | 5,594.4 um2 in a core of 15,837.5 um2 (35.3%) |
+| worst setup slack, slow corner (WC) | 0 ps or more | +336.4 ps |
+| worst hold slack, slow corner (WC) | 0 ps or more | +62.8 ps |
+| worst setup slack, fast corner (BC) | 0 ps or more | +439.6 ps |
+| worst hold slack, fast corner (BC) | 0 ps or more | +29.4 ps |
+| setup TNS at both corners | 0 ps | 0 ps |
+| DRC violations after detailed routing | 0 | 0 |
+| unrouted nets | 0 | 0 |
+
+The slack is from OpenSTA on parasitics extracted from the routed wires. The
+synthesized netlist passes both gate-level tests in Icarus with the ASAP7 cell
+models: `reset`, which starts from X and checks that every ready, valid and
+completion output is known after reset, and `directed`, a top-level program of
+13 micro-ops on two threads with a load hit and miss, a fill and a flush.
+
+The layout before it, at d73611f, routed with no DRC violation and no unrouted
+net but missed hold at the fast corner by 36 ps on the issue operands. Its constraints counted
+port delays from a virtual clock of one latency (280 ps), while the clock tree
+is about 140 ps long at the fast corner. The port delays are now counted from
+a register clock pin of the block, which follows the tree at each corner.
 
 `make pnr UNIT=<module>` lays out one unit at default size. `pyr_arb_fill`
 passed at 0815abd (+306.3 ps setup, +25.1 ps hold at WC, +429.7 ps and
-+25.3 ps at BC, no DRC violation, no unrouted net). With the present
-constraints at 7b47f11 it misses hold by 5.1 ps at BC on `s_fill_ready`,
-because the unit's own short clock tree drives a block port that the
-constraints time against the block tree. `pyr_repair` was laid out only at
-0815abd, before its timing change (-730.3 ps setup at WC). `pyr_bank_ram` and
-`pyr_arb` have not been laid out. The flow, its constraints and reports are in
++25.3 ps at BC, no DRC violation, no unrouted net). `pyr_repair` was laid out
+only at 0815abd, before its timing change (-730.3 ps setup at WC). No unit has
+been laid out with the present constraints, and `pyr_bank_ram` and `pyr_arb`
+have not been laid out. The flow, its constraints and reports are in
 [syn/README.rst](syn/README.rst).
 
 ### Formal proofs
@@ -341,17 +361,10 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   conflict bits to the wakeup withdrawal), in the dispatch port binding
   (-89.0 ps) and in `pyr_iq` (-32.5 ps), both on the flush compare of the
   dispatch slots. The full block has not been placed and routed at full size.
-- No layout of the block has completed after two attempts. Both were cut short
-  by the machine, not by a timing miss: the first was stopped in detailed
-  routing to free the machine, and the second ran out of memory in its second
-  detailed routing pass. The best figures are those of global routing above.
-  A complete run needs about 15 GB for the detailed router and two hours or
-  more alone on the machine. The reduced build of this release is 40,109
-  cells, 109 over the 40,000 the layout size aims at, and no legal size left
-  brings it under without dropping a feature. `pyr_bank_ram` and `pyr_arb`
-  have not been laid out at default size, and `pyr_arb_fill` misses hold on a
-  block port by 5.1 ps when laid out alone. This release is therefore not
-  named 1.0.
+- The block is laid out at a reduced size only (Layout above), because the
+  full build is over 800,000 cells. The full build is synthesized and timed
+  before placement. `pyr_bank_ram` and `pyr_arb` have not been laid out at
+  default size, and no unit layout has run with the present constraints.
 - The formal proofs hold at the proof build only, and they check control,
   never data values. No planted bug makes `cmpl_issued` or `cmpl_distinct`
   fail on its own, `write_tag_once` cannot fail first at the proof build, and
