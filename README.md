@@ -406,3 +406,13 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   on one idle cycle between guards, which the `guard_turns` unit test checks,
   and it is checked in simulation by the bound progress checker and proved at
   the proof build.
+- Both progress checks start counting from the watch outputs of
+  `pyr_sched_guard` (`guard_watch_valid`, `guard_watch_entry`). A fault that
+  never marks a micro-op as the oldest settled one of its thread would escape
+  both, and only `progress_collide` measures a wait on its own, for its one
+  target. The checker's restart on a flush of the watched micro-op matches the
+  formal property, but no test flushes that micro-op in the last cycle of the
+  bound.
+- The `test` and `coverage` recipes of the Makefile start with `+` so that
+  they share the jobs of the calling make, so `make -n test` runs the tests
+  instead of printing them.
