@@ -207,8 +207,9 @@ named under Tests.
 A clean-clone `bash .ci/run --jobs 6` at commit f595050 (the RTL, tests and
 constraints of this release), with an empty HOME on an 8-core machine whose
 layout run (`make pnr`) was routing beside it, passed every stage in 1,708 s
-(28.5 minutes) and 7,121 processor seconds. The earlier run at a61822d, with
-all 8 jobs and one synthesis beside it, took 1,008 s.
+(28.5 minutes) and 7,121 processor seconds. A second run at bced301, which
+adds documents only, took 900 s (15 minutes) and 7,039 processor seconds with
+all 8 jobs on the idle machine, with the same results.
 
 | Stage | Seconds | Processor seconds | Result |
 | --- | --- | --- | --- |
