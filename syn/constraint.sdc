@@ -12,8 +12,14 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # in the reduced layout), which a virtual clock of one latency cannot. Counted from
 # the clock port instead, every input would carry the whole insertion delay as
 # a hold violation and as setup credit. Which register is taken matters only
-# by its skew to the others.
+# by its skew to the others. A unit without registers has no tree, so its
+# delays are counted from the clock itself.
 set io_reference [lindex [all_registers -clock_pins] 0]
+if {$io_reference eq ""} {
+  set io_clock [list -clock clk]
+} else {
+  set io_clock [list -clock clk -reference_pin $io_reference]
+}
 
 # Budget a group of ports
 # Delays are given as fractions of the period. A port of the group that the
@@ -28,11 +34,11 @@ proc port_budget {direction fraction_max fraction_min patterns} {
   set delay_max [expr {$period * $fraction_max}]
   set delay_min [expr {$period * $fraction_min}]
   if {$direction eq "in"} {
-    set_input_delay -max $delay_max -clock clk -reference_pin $::io_reference $ports
-    set_input_delay -min $delay_min -clock clk -reference_pin $::io_reference $ports
+    set_input_delay -max $delay_max {*}$::io_clock $ports
+    set_input_delay -min $delay_min {*}$::io_clock $ports
   } else {
-    set_output_delay -max $delay_max -clock clk -reference_pin $::io_reference $ports
-    set_output_delay -min $delay_min -clock clk -reference_pin $::io_reference $ports
+    set_output_delay -max $delay_max {*}$::io_clock $ports
+    set_output_delay -min $delay_min {*}$::io_clock $ports
   }
   foreach port $ports {
     set ::block_budget([get_full_name $port]) $direction

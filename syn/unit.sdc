@@ -118,8 +118,8 @@ foreach port [all_inputs] {
     continue
   }
   lassign $budget base fraction
-  set_input_delay -max [expr {$clk_period * $fraction}] -clock clk -reference_pin $::io_reference $port
-  set_input_delay -min 0 -clock clk -reference_pin $::io_reference $port
+  set_input_delay -max [expr {$clk_period * $fraction}] {*}$::io_clock $port
+  set_input_delay -min 0 {*}$::io_clock $port
   set ::unit_budget_report(in,$base) $fraction
 }
 
@@ -129,7 +129,7 @@ foreach port [all_outputs] {
     continue
   }
   lassign $budget base fraction
-  set_output_delay -max [expr {$clk_period * (1.0 - $fraction)}] -clock clk -reference_pin $::io_reference $port
-  set_output_delay -min 0 -clock clk -reference_pin $::io_reference $port
+  set_output_delay -max [expr {$clk_period * (1.0 - $fraction)}] {*}$::io_clock $port
+  set_output_delay -min 0 {*}$::io_clock $port
   set ::unit_budget_report(out,$base) $fraction
 }
