@@ -8,13 +8,12 @@ Verilog-2005 and the testbench is class-based SystemVerilog for Verilator
 5.052.
 
 This is release 1.0. Its RTL and constraints passed `make pnr` at commit
-81dcbb0. A later commit lets a unit without registers count its port delays
-from the clock; the block's constraints are unchanged by it, and the routed
-layout of 81dcbb0 timed with the new file gives the same slack at both
-corners. Its RTL,
-tests and constraints passed CI at commit f595050 (later commits change
-documents only). The figures under Measured results are from those two runs
-unless they name another commit.
+81dcbb0, and its RTL and tests passed CI at commit f595050. Later commits
+change documents and the constraints only. The constraint change lets a unit
+without registers count its port delays from the clock. It leaves the block's
+delays as they were, and the routed layout of 81dcbb0 timed with the new file
+gives the same slack at both corners. The figures under Measured results are
+from those runs unless they name another commit.
 
 ```
  dispatch (W slots)                                        flush
