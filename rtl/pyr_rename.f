@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/pyr_ren_dep.v
+rtl/pyr_ren_free.v
+rtl/pyr_ren_map.v
+rtl/pyr_ren_ckpt.v
+rtl/pyr_ren_log.v
+rtl/pyr_ren_ready.v
+rtl/pyr_ren_out.v
+rtl/pyr_rename.v
