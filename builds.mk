@@ -39,3 +39,29 @@ BUILD_noshare := -GREAD_SHARE=0 -GLAT_MUL=1
 BUILD_proof := -GTHREADS=2 -GPREGS=128 -GBANKS=2 -GREAD_PORTS=1 -GWRITE_PORTS=1 \
   -GISSUE_WIDTH=2 -GDATA_BITS=32 -GIQ_ENTRIES=8 -GIQ_THREAD_CAP=8 \
   -GPORT_CLASSES=6\'o53 -GGUARD_WAIT=16 -GGUARD_KILLS=9
+
+# Rename engine builds: parameter overrides for pyr_rename, as -G options
+#
+# Every build here is linted, elaborated and run at the top level.
+
+REN_BUILDS := ren_default ren_t1w2 ren_t8a16 ren_c1 ren_t6w3
+
+BUILD_ren_default :=
+
+# one thread, width 2, 128 registers
+BUILD_ren_t1w2 := -GTHREADS=1 -GPREGS=128 -GWIDTH=2 -GROB_BITS=6 -GCKPTS=4 -GWR_LANES=5
+
+# eight threads of 16 registers, width 4, 16 checkpoints
+BUILD_ren_t8a16 := -GTHREADS=8 -GAREGS=16 -GWIDTH=4 -GROB_BITS=7 -GCKPTS=16 -GWR_LANES=9
+
+# one checkpoint per thread, 64 registers, width 6, the longest ROB ids
+BUILD_ren_c1 := -GTHREADS=2 -GAREGS=64 -GPREGS=256 -GWIDTH=6 -GROB_BITS=9 -GCKPTS=1 \
+  -GWR_LANES=13
+
+# six threads of 12 registers, width 3, the shortest ROB ids, one written lane
+BUILD_ren_t6w3 := -GTHREADS=6 -GAREGS=12 -GPREGS=128 -GWIDTH=3 -GROB_BITS=4 -GCKPTS=2 \
+  -GWR_LANES=1
+
+# proof build for SymbiYosys
+BUILD_ren_proof := -GTHREADS=2 -GAREGS=8 -GPREGS=32 -GWIDTH=2 -GROB_BITS=4 -GCKPTS=2 \
+  -GWR_LANES=2
