@@ -5,12 +5,16 @@ include builds.mk
 SHELL := /bin/bash
 .SHELLFLAGS := -eu -o pipefail -c
 
-# Lint and elaborate the shipped builds and the proof build
+# Lint and elaborate the shipped builds and the proof build of each block
 CHECK_BUILDS := $(sort $(BUILDS) proof)
+REN_CHECK_BUILDS := $(sort $(REN_BUILDS) ren_proof)
 
 VERILATOR_LINT := verilator --lint-only -Wall --quiet --default-language 1364-2005 \
   -Irtl rtl/lint.vlt -f rtl/pyr.f --top-module pyr_top
 SLANG_LINT := slang --std 1364-2005 -Irtl -Werror -q -f rtl/pyr.f --top pyr_top
+REN_VERILATOR_LINT := verilator --lint-only -Wall --quiet --default-language 1364-2005 \
+  -Irtl rtl/lint.vlt -f rtl/pyr_rename.f --top-module pyr_rename
+REN_SLANG_LINT := slang --std 1364-2005 -Irtl -Werror -q -f rtl/pyr_rename.f --top pyr_rename
 
 ELAB_DIR := build/elab
 
@@ -27,7 +31,8 @@ UNROLL_LIMIT := 100000
 yosys_options = $(subst \',',$(BUILD_$(1)))
 
 .PHONY: help lint elab test coverage coverage-report $(addprefix lint-,$(CHECK_BUILDS)) \
-  $(addprefix elab-,$(CHECK_BUILDS))
+  $(addprefix elab-,$(CHECK_BUILDS)) $(addprefix lint-,$(REN_CHECK_BUILDS)) \
+  $(addprefix elab-,$(REN_CHECK_BUILDS))
 
 help:
 	@echo "make lint     Verilator -Wall and slang on every build"
@@ -40,10 +45,10 @@ help:
 	@echo "              or of one unit with UNIT=module (NUM_CORES, default 2)"
 	@echo "make pnr      reduced-size layout of the block through routing, gate-level checks,"
 	@echo "              or of one unit at default size with UNIT=module (NUM_CORES)"
-	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS)"
+	@echo "make lint-B   lint one build, B in: $(CHECK_BUILDS) $(REN_CHECK_BUILDS)"
 	@echo "make elab-B   elaborate one build"
 
-lint: $(addprefix lint-,$(CHECK_BUILDS))
+lint: $(addprefix lint-,$(CHECK_BUILDS) $(REN_CHECK_BUILDS))
 	@echo "lint: all builds clean"
 
 $(addprefix lint-,$(CHECK_BUILDS)): lint-%:
@@ -53,16 +58,27 @@ $(addprefix lint-,$(CHECK_BUILDS)): lint-%:
 	$(SLANG_LINT) $(BUILD_$*); \
 	echo "lint $*: clean in $$((SECONDS - start)) s"
 
-elab: $(addprefix elab-,$(CHECK_BUILDS))
+$(addprefix lint-,$(REN_CHECK_BUILDS)): lint-%:
+	@echo "lint $*: verilator"
+	@start=$$SECONDS; $(REN_VERILATOR_LINT) $(BUILD_$*); \
+	echo "lint $*: slang"; \
+	$(REN_SLANG_LINT) $(BUILD_$*); \
+	echo "lint $*: clean in $$((SECONDS - start)) s"
+
+elab: $(addprefix elab-,$(CHECK_BUILDS) $(REN_CHECK_BUILDS))
 	@echo "elab: all builds clean"
 
-$(addprefix elab-,$(CHECK_BUILDS)): elab-%:
+$(addprefix elab-,$(CHECK_BUILDS)): ELAB_LIST := rtl/pyr.f
+$(addprefix elab-,$(CHECK_BUILDS)): ELAB_TOP := pyr_top
+$(addprefix elab-,$(REN_CHECK_BUILDS)): ELAB_LIST := rtl/pyr_rename.f
+$(addprefix elab-,$(REN_CHECK_BUILDS)): ELAB_TOP := pyr_rename
+$(addprefix elab-,$(CHECK_BUILDS) $(REN_CHECK_BUILDS)): elab-%:
 	@mkdir -p $(ELAB_DIR)
 	@echo "elab $*: yosys"
 	@start=$$SECONDS; TMPDIR=/tmp yosys -q -l $(ELAB_DIR)/$*.log -p " \
-	  read_slang --std 1364-2005 --unroll-limit=$(UNROLL_LIMIT) -Irtl -f rtl/pyr.f --top pyr_top \
+	  read_slang --std 1364-2005 --unroll-limit=$(UNROLL_LIMIT) -Irtl -f $(ELAB_LIST) --top $(ELAB_TOP) \
 	    $(call yosys_options,$*); \
-	  hierarchy -check -top pyr_top; \
+	  hierarchy -check -top $(ELAB_TOP); \
 	  proc; \
 	  opt_clean; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \

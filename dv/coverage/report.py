@@ -65,26 +65,41 @@ def excluded_lines(exclusions, path):
     return lines
 
 
-# Name the modules defined in rtl/
-def rtl_modules():
+# Read the RTL files of the block from its file list
+def list_files(path):
+    if not os.path.isfile(path):
+        fail(f"file list {path} missing")
+    files = []
+    with open(path) as handle:
+        for raw in handle:
+            entry = raw.strip()
+            if entry and not entry.startswith(("+", "-", "#", "//")):
+                if not os.path.isfile(entry):
+                    fail(f"{path} names {entry}, which does not exist")
+                files.append(entry)
+    if not files:
+        fail(f"{path} names no file")
+    return files
+
+
+# Name the modules defined in the block's files
+def rtl_modules(files):
     names = set()
-    for entry in sorted(os.listdir("rtl")):
-        if entry.endswith(".v"):
-            with open(os.path.join("rtl", entry)) as handle:
-                names.update(re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M))
+    for source in files:
+        with open(source) as handle:
+            names.update(re.findall(r"^\s*module\s+(\w+)", handle.read(), re.M))
     return names
 
 
-# List the files of rtl/ that hold an always block, each of which must carry
+# List the block's files that hold an always block, each of which must carry
 # points in an instrumented build
-def procedural_files():
-    files = []
-    for entry in sorted(os.listdir("rtl")):
-        if entry.endswith(".v"):
-            with open(os.path.join("rtl", entry)) as handle:
-                if re.search(r"^\s*always", handle.read(), re.M):
-                    files.append(os.path.join("rtl", entry))
-    return files
+def procedural_files(files):
+    found = []
+    for source in files:
+        with open(source) as handle:
+            if re.search(r"^\s*always", handle.read(), re.M):
+                found.append(source)
+    return found
 
 
 # Read the records of a coverage data file as key dictionaries with counts
@@ -105,13 +120,13 @@ def read_data(path):
 
 # Sum the line and branch points of the RTL over every parameter set. Points
 # of a file included into a checker or the cover module are left out.
-def rtl_points(records):
-    modules = rtl_modules()
+def rtl_points(records, files):
+    modules = rtl_modules(files)
     lines = {}
     branches = {}
     for keys, count in records:
         kind = keys.get("t")
-        if kind not in ("line", "branch") or not keys.get("f", "").startswith("rtl/"):
+        if kind not in ("line", "branch") or keys.get("f", "") not in files:
             continue
         module = keys.get("page", "").split("/", 1)[-1].split("__", 1)[0]
         if module not in modules:
@@ -147,6 +162,7 @@ def main():
     parser = argparse.ArgumentParser(description="Merge coverage data and check the limits")
     parser.add_argument("--out", required=True, help="folder for the merged data and report")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
+    parser.add_argument("--files", default="rtl/pyr.f", help="file list of the block's RTL")
     parser.add_argument("--builds", default="",
                         help="builds that must each have data, named in the data file names")
     parser.add_argument("data", nargs="+", help="coverage data files of the test runs")
@@ -185,11 +201,12 @@ def main():
     exclusions = read_exclusions(args.exclusions)
     excluded = excluded_lines(exclusions, args.exclusions)
     records = read_data(merged)
-    lines, branches = rtl_points(records)
+    files = list_files(args.files)
+    lines, branches = rtl_points(records, files)
     if not lines:
         fail(f"{merged} holds no line of rtl/")
     covered_files = {source for source, _ in lines} | {key[0] for key in branches}
-    for source in procedural_files():
+    for source in procedural_files(files):
         if source not in covered_files:
             fail(f"{source} holds an always block but no coverage point, so it was not instrumented")
 
@@ -220,9 +237,8 @@ def main():
     report.append(f"files with points: {len(per_file)}, source lines with a line point:"
                   f" {totals['line'][1]}, branch points: {totals['branch'][1]}")
     silent = []
-    for entry in sorted(os.listdir("rtl")):
-        source = os.path.join("rtl", entry)
-        if entry.endswith((".v", ".vh")) and source not in per_file:
+    for source in files:
+        if source not in per_file:
             silent.append(source)
     if silent:
         report.append(f"files of rtl/ without a counted point: {' '.join(silent)}")
