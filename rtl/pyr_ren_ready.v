@@ -37,4 +37,86 @@ module pyr_ren_ready #(
 
   `include "pyr_ren_defs.vh"
 
+  localparam QUEUE_SOURCES = OUT_GROUPS * WIDTH;
+
+  genvar slot;
+
+  // Decode the written lanes. They need no reset gate, because the table, the
+  // stage and the queue all reset.
+  reg [PREGS-1:0] written;
+  integer write_lane;
+
+  always @(*) begin
+    written = {PREGS{1'b0}};
+    for (write_lane = 0; write_lane < WR_LANES; write_lane = write_lane + 1) begin
+      if (s_wr_valid[write_lane]) begin
+        written[s_wr_tag[write_lane*TAG_BITS+:TAG_BITS]] = 1'b1;
+      end
+    end
+  end
+
+  // Decode the tags taken from the free list
+  reg [PREGS-1:0] taken;
+  integer take_slot;
+
+  always @(*) begin
+    taken = {PREGS{1'b0}};
+    for (take_slot = 0; take_slot < WIDTH; take_slot = take_slot + 1) begin
+      if (ren_keep && dest_use[take_slot]) begin
+        taken[new_tag[take_slot*TAG_BITS+:TAG_BITS]] = 1'b1;
+      end
+    end
+  end
+
+  // Let a take win over a write of the same tag, so the consumers of the new
+  // producer wait for its own write.
+  reg  [PREGS-1:0] ready_reg;
+  wire [PREGS-1:0] ready_next = (ready_reg | written) & ~taken;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ready_reg <= {PREGS{1'b0}};
+    end else begin
+      ready_reg <= ready_next;
+    end
+  end
+
+  // Look up the stage sources in the table and this cycle's lanes
+  wire [PREGS-1:0] ready_now = ready_reg | written;
+
+  generate
+    for (slot = 0; slot < WIDTH; slot = slot + 1) begin : g_stage
+      assign stage_src0_written[slot] = ready_now[stage_src0_tag[slot*TAG_BITS+:TAG_BITS]];
+      assign stage_src1_written[slot] = ready_now[stage_src1_tag[slot*TAG_BITS+:TAG_BITS]];
+    end
+  endgenerate
+
+  // Compare the queued sources with the lanes
+  reg [QUEUE_SOURCES-1:0] queue_src0_hit;
+  reg [QUEUE_SOURCES-1:0] queue_src1_hit;
+  integer source;
+  integer match_lane;
+
+  always @(*) begin
+    queue_src0_hit = {QUEUE_SOURCES{1'b0}};
+    queue_src1_hit = {QUEUE_SOURCES{1'b0}};
+    for (source = 0; source < QUEUE_SOURCES; source = source + 1) begin
+      for (match_lane = 0; match_lane < WR_LANES; match_lane = match_lane + 1) begin
+        if (s_wr_valid[match_lane]
+            && s_wr_tag[match_lane*TAG_BITS+:TAG_BITS]
+            == queue_src0_tag[source*TAG_BITS+:TAG_BITS]) begin
+          queue_src0_hit[source] = 1'b1;
+        end
+        if (s_wr_valid[match_lane]
+            && s_wr_tag[match_lane*TAG_BITS+:TAG_BITS]
+            == queue_src1_tag[source*TAG_BITS+:TAG_BITS]) begin
+          queue_src1_hit[source] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign queue_src0_written = queue_src0_hit;
+  assign queue_src1_written = queue_src1_hit;
+
 endmodule
