@@ -509,7 +509,10 @@ consistent under each, and no error of one thread stops another.
    * - a commit with a slot gap, of ids other than the thread's oldest in
        flight, or of a micro-op not yet shown
      - commits the slots below the first invalid slot, as the thread's oldest
-       micro-ops in flight, ignoring ``s_cmt_rob``
+       micro-ops in flight, ignoring ``s_cmt_rob``. After a commit of a
+       micro-op not yet shown, the ready bits of groups still inside the
+       engine are unspecified, because a tag they read can be freed and taken
+       again.
    * - a commit of more micro-ops than the thread has in flight, or of a
        thread number of T or above
      - commits only the micro-ops in flight, or nothing
