@@ -178,8 +178,8 @@ Recovery timing
    * - F
      - ``flush_take``. Groups of t in the source-ready stage and the queue are
        dropped, and a group of t offered in F is not kept. The checkpoint
-       search runs on ``s_flush_rob``, and checkpoints whose first id is younger
-       than r + 1 are released. The log sets t's tail to r + 1, starts the
+       search runs on ``s_flush_rob``, and checkpoints whose first id is r + 1
+       or younger are released. The log sets t's tail to r + 1, starts the
        release walk at r + 1 and extends its end to the furthest removed entry.
    * - F + 1
      - restore: the map of t takes the checkpoint or the committed map as it is

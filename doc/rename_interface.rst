@@ -410,7 +410,8 @@ In the flush cycle F:
 Recovery puts t's map back to its state just after r, from the newest
 checkpoint of t whose group starts at or before r + 1, or from the committed
 map when none does, and then redoes the log entries from that point up to r,
-W a cycle. Let k be the number of those entries divided by W and rounded up
+W a cycle. A checkpoint is released once its thread has committed the first
+micro-op of its group, because the committed map is then a later point. Let k be the number of those entries divided by W and rounded up
 (0 when the restore point is just after r). The release walk returns the new
 tags of the removed micro-ops to the free list, W entries a cycle from
 cycle F + 2.
@@ -533,7 +534,8 @@ Reset empties the engine. While ``rst`` is high the engine takes no group,
 commit, flush or written tag, and shows no group. ``s_ren_ready`` is registered
 and also gated by ``rst``, so it is low in every cycle in which ``rst`` is
 high, and ``m_disp_valid`` is gated the same way. ``s_ren_ready`` rises in the
-second cycle after ``rst`` falls. After reset each thread's map is the reset
+second cycle after ``rst`` falls. The ``perf_`` outputs are low from the second
+cycle of reset until the first events after it. After reset each thread's map is the reset
 map, its next ROB id is 0, its last committed id is 2^R - 1, every checkpoint
 is free, the free list holds every other tag, and every ready bit is low. A
 commit, flush or written tag presented in the first cycle after reset is taken
