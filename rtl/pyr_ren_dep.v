@@ -14,9 +14,13 @@ module pyr_ren_dep #(
     input wire [WIDTH-1:0] s_ren_valid,
     input wire [WIDTH-1:0] s_ren_ckpt,
     input wire [WIDTH-1:0] s_ren_src0_valid,
+    // Slot 0 has no producer in the group, so its source registers feed only
+    // the range check, which is left out when AREGS is a power of two.
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_src0_areg,
     input wire [WIDTH-1:0] s_ren_src1_valid,
     input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_src1_areg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [WIDTH-1:0] s_ren_dest_valid,
     input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_dest_areg,
 
@@ -36,5 +40,123 @@ module pyr_ren_dep #(
 );
 
   `include "pyr_ren_defs.vh"
+
+  // Check register numbers against AREGS
+  wire [WIDTH-1:0] src0_in_range;
+  wire [WIDTH-1:0] src1_in_range;
+  wire [WIDTH-1:0] dest_in_range;
+
+  genvar i;
+  genvar j;
+  genvar k;
+  generate
+    for (i = 0; i < WIDTH; i = i + 1) begin : g_range
+      // Skip the compare when every register number is legal, to avoid a
+      // constant comparison.
+      if (AREGS == (1 << AREG_BITS)) begin : g_full
+        assign src0_in_range[i] = 1'b1;
+        assign src1_in_range[i] = 1'b1;
+        assign dest_in_range[i] = 1'b1;
+      end else begin : g_partial
+        localparam [AREG_BITS-1:0] LIMIT = AREGS[AREG_BITS-1:0];
+
+        assign src0_in_range[i] = s_ren_src0_areg[i*AREG_BITS+:AREG_BITS] < LIMIT;
+        assign src1_in_range[i] = s_ren_src1_areg[i*AREG_BITS+:AREG_BITS] < LIMIT;
+        assign dest_in_range[i] = s_ren_dest_areg[i*AREG_BITS+:AREG_BITS] < LIMIT;
+      end
+    end
+  endgenerate
+
+  // Take the slots up to the first gap
+  generate
+    for (i = 0; i < WIDTH; i = i + 1) begin : g_slot
+      assign slot_valid[i] = &s_ren_valid[i:0];
+    end
+  endgenerate
+
+  // Qualify the operands by slot and range
+  assign src0_use = slot_valid & s_ren_src0_valid & src0_in_range;
+  assign src1_use = slot_valid & s_ren_src1_valid & src1_in_range;
+  assign dest_use = slot_valid & s_ren_dest_valid & dest_in_range;
+  assign ckpt_req = |(slot_valid & s_ren_ckpt);
+
+  // Compare each source and destination with the destinations of other slots,
+  // and keep the nearest one below
+  generate
+    for (i = 0; i < WIDTH; i = i + 1) begin : g_slot_dep
+      wire [AREG_BITS-1:0] dest_areg = s_ren_dest_areg[i*AREG_BITS+:AREG_BITS];
+
+      for (j = i; j < WIDTH; j = j + 1) begin : g_not_below
+        assign src0_prod[i*WIDTH+j] = 1'b0;
+        assign src1_prod[i*WIDTH+j] = 1'b0;
+        assign dest_prev[i*WIDTH+j] = 1'b0;
+      end
+
+      if (i > 0) begin : g_below
+        wire [AREG_BITS-1:0] src0_areg = s_ren_src0_areg[i*AREG_BITS+:AREG_BITS];
+        wire [AREG_BITS-1:0] src1_areg = s_ren_src1_areg[i*AREG_BITS+:AREG_BITS];
+        wire [i-1:0] src0_hit;
+        wire [i-1:0] src1_hit;
+        wire [i-1:0] dest_hit;
+
+        for (j = 0; j < i; j = j + 1) begin : g_writer
+          wire [AREG_BITS-1:0] writer = s_ren_dest_areg[j*AREG_BITS+:AREG_BITS];
+
+          assign src0_hit[j] = dest_use[j] & (writer == src0_areg);
+          assign src1_hit[j] = dest_use[j] & (writer == src1_areg);
+          assign dest_hit[j] = dest_use[j] & (writer == dest_areg);
+
+          if (j == i - 1) begin : g_adjacent
+            assign src0_prod[i*WIDTH+j] = src0_use[i] & src0_hit[j];
+            assign src1_prod[i*WIDTH+j] = src1_use[i] & src1_hit[j];
+            assign dest_prev[i*WIDTH+j] = dest_use[i] & dest_hit[j];
+          end else begin : g_masked
+            assign src0_prod[i*WIDTH+j] = src0_use[i] & src0_hit[j] & ~|src0_hit[i-1:j+1];
+            assign src1_prod[i*WIDTH+j] = src1_use[i] & src1_hit[j] & ~|src1_hit[i-1:j+1];
+            assign dest_prev[i*WIDTH+j] = dest_use[i] & dest_hit[j] & ~|dest_hit[i-1:j+1];
+          end
+        end
+      end
+
+      if (i < WIDTH - 1) begin : g_above
+        wire [WIDTH-1:i+1] later_hit;
+
+        for (j = i + 1; j < WIDTH; j = j + 1) begin : g_writer
+          assign later_hit[j] =
+              dest_use[j] & (s_ren_dest_areg[j*AREG_BITS+:AREG_BITS] == dest_areg);
+        end
+
+        assign dest_last[i] = dest_use[i] & ~|later_hit;
+      end else begin : g_top
+        assign dest_last[i] = dest_use[i];
+      end
+    end
+  endgenerate
+
+  // Rank each destination among those below it
+  generate
+    for (i = 0; i < WIDTH; i = i + 1) begin : g_rank
+      wire [COUNT_BITS-1:0] lower = count_below(dest_use, i);
+
+      for (k = 0; k < WIDTH; k = k + 1) begin : g_place
+        localparam [COUNT_BITS-1:0] PLACE = k;
+
+        assign dest_rank[i*WIDTH+k] = dest_use[i] & (lower == PLACE);
+      end
+    end
+  endgenerate
+
+  // Count the set bits below a slot
+  function [COUNT_BITS-1:0] count_below;
+    input [WIDTH-1:0] bits;
+    input integer limit;
+    integer f;
+    begin
+      count_below = {COUNT_BITS{1'b0}};
+      for (f = 0; f < limit; f = f + 1) begin
+        count_below = count_below + {{(COUNT_BITS - 1) {1'b0}}, bits[f]};
+      end
+    end
+  endfunction
 
 endmodule
