@@ -18,7 +18,9 @@ module pyr_ren_dep #(
     // the range check, which is left out when AREGS is a power of two.
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_src0_areg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [WIDTH-1:0] s_ren_src1_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_src1_areg,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [WIDTH-1:0] s_ren_dest_valid,
