@@ -112,7 +112,10 @@ flush.
      - log
      - the group is taken in R and kept: ``slot_valid[0]``, the thread's ready
        bit, and no taken flush of the same thread in R. Every write of a
-       renamed group is qualified by it.
+       renamed group that takes a tag, an id or a checkpoint waits for it.
+       The log writes the register and tag fields of its entries without it,
+       because an entry beyond the tail with its release bit clear is never
+       read.
    * - ``ren_rob``
      - log
      - the next ROB id of ``s_ren_thread``, which slot 0 takes

@@ -70,4 +70,599 @@ module pyr_ren_log #(
 
   `include "pyr_ren_defs.vh"
 
+  // Entry i of a thread sits in bank i mod LOG_BANKS, so W consecutive
+  // entries fall in distinct banks
+  localparam LOG_BANKS = 1 << SLOT_BITS;
+  localparam ROW_BITS = LOG_BITS - SLOT_BITS;
+  localparam ROWS = 1 << ROW_BITS;
+  localparam THREAD_BANKS = THREADS * LOG_BANKS;
+
+  // Entry fields written at rename and read by commit, redo and release
+  localparam REN_FIELD_BITS = 1 + AREG_BITS + 2 * TAG_BITS;
+  localparam REDO_FIELD_BITS = 1 + AREG_BITS + TAG_BITS;
+  localparam WALK_FIELD_BITS = 1 + TAG_BITS;
+
+  localparam [ROB_BITS-1:0] ONE_ID = 1;
+  localparam [LOG_BITS-1:0] WIDTH_INDEX = WIDTH[LOG_BITS-1:0];
+  localparam [31:0] ROOM_VALUE = IN_FLIGHT - WIDTH;
+  localparam [ROB_BITS-1:0] ROOM_LIMIT = ROOM_VALUE[ROB_BITS-1:0];
+
+  genvar t;
+  genvar b;
+  genvar j;
+  genvar k;
+  genvar g;
+
+  // Log entries, at [t * LOG_DEPTH + i] for thread t and index i
+  reg [THREADS*LOG_DEPTH-1:0] entry_dest_reg;
+  wire [THREADS*LOG_DEPTH-1:0] entry_dest_next;
+  reg [THREADS*LOG_DEPTH-1:0] entry_release_reg;
+  wire [THREADS*LOG_DEPTH-1:0] entry_release_next;
+  reg [THREADS*LOG_DEPTH*AREG_BITS-1:0] entry_areg_reg;
+  wire [THREADS*LOG_DEPTH*AREG_BITS-1:0] entry_areg_next;
+  reg [THREADS*LOG_DEPTH*TAG_BITS-1:0] entry_tag_reg;
+  wire [THREADS*LOG_DEPTH*TAG_BITS-1:0] entry_tag_next;
+  reg [THREADS*LOG_DEPTH*TAG_BITS-1:0] entry_old_reg;
+  wire [THREADS*LOG_DEPTH*TAG_BITS-1:0] entry_old_next;
+
+  // Oldest id in flight and next id of each thread
+  reg [THREADS*ROB_BITS-1:0] head_reg;
+  wire [THREADS*ROB_BITS-1:0] head_next;
+  reg [THREADS*ROB_BITS-1:0] tail_reg;
+  wire [THREADS*ROB_BITS-1:0] tail_next;
+
+  // Ready bits, and the terms that set them, for the stall events
+  reg [THREADS-1:0] ready_reg;
+  wire [THREADS-1:0] ready_next;
+  reg free_room_reg;
+  reg out_room_reg;
+  reg [THREADS-1:0] log_room_reg;
+  wire [THREADS-1:0] log_room_next;
+  reg [THREADS-1:0] recover_clear_reg;
+  wire [THREADS-1:0] recover_clear_next;
+
+  // Commit stage
+  reg [WIDTH-1:0] cmt_valid_reg;
+  reg [THREAD_BITS-1:0] cmt_thread_reg;
+  reg [WIDTH*AREG_BITS-1:0] cmt_areg_reg;
+  reg [WIDTH*TAG_BITS-1:0] cmt_tag_reg;
+  reg [WIDTH*TAG_BITS-1:0] cmt_old_reg;
+
+  // Events
+  reg [COUNT_BITS-1:0] perf_renamed_reg;
+  reg [THREADS-1:0] perf_stall_free_reg;
+  reg [THREADS-1:0] perf_stall_log_reg;
+  reg [THREADS-1:0] perf_stall_recover_reg;
+  reg [THREADS-1:0] perf_stall_down_reg;
+  reg [THREADS-1:0] perf_walk_reg;
+
+  // Decode the thread of each request
+  wire [THREADS-1:0] ren_select;
+  wire [THREADS-1:0] cmt_select;
+  wire [THREADS-1:0] flush_select;
+
+  generate
+    for (t = 0; t < THREADS; t = t + 1) begin : g_decode
+      localparam [THREAD_BITS-1:0] THREAD = t;
+
+      assign ren_select[t]   = (s_ren_thread == THREAD);
+      assign cmt_select[t]   = (s_cmt_thread == THREAD) & ~rst;
+      assign flush_select[t] = (s_flush_thread == THREAD);
+    end
+  endgenerate
+
+  // Count the micro-ops in flight of each thread
+  wire [THREADS*ROB_BITS-1:0] in_flight;
+
+  generate
+    for (t = 0; t < THREADS; t = t + 1) begin : g_in_flight
+      assign in_flight[t*ROB_BITS+:ROB_BITS] =
+          tail_reg[t*ROB_BITS+:ROB_BITS] - head_reg[t*ROB_BITS+:ROB_BITS];
+    end
+  endgenerate
+
+  // Take the group
+  wire ren_flushed = flush_take & (s_flush_thread == s_ren_thread);
+  wire ren_offer = slot_valid[0] & |(ready_reg & ren_select) & ~rst;
+  wire [COUNT_BITS-1:0] ren_count = count_ones(slot_valid);
+
+  assign ren_keep = ren_offer & ~ren_flushed;
+  assign ren_rob  = pick_id(ren_select, tail_reg);
+
+  // Rotate the slots into the banks from the tail
+  wire [SLOT_BITS-1:0] ren_low = ren_rob[SLOT_BITS-1:0];
+  wire [WIDTH*REN_FIELD_BITS-1:0] ren_slot_field;
+  wire [LOG_BANKS-1:0] ren_bank_valid = lanes_to_banks(ren_low, slot_valid);
+  wire [LOG_BANKS*REN_FIELD_BITS-1:0] ren_bank_field;
+
+  generate
+    for (k = 0; k < WIDTH; k = k + 1) begin : g_ren_slot
+      assign ren_slot_field[k*REN_FIELD_BITS+:REN_FIELD_BITS] = {
+        old_tag[k*TAG_BITS+:TAG_BITS],
+        new_tag[k*TAG_BITS+:TAG_BITS],
+        s_ren_dest_areg[k*AREG_BITS+:AREG_BITS],
+        dest_use[k]
+      };
+    end
+
+    for (b = 0; b < LOG_BANKS; b = b + 1) begin : g_ren_bank
+      localparam [SLOT_BITS-1:0] BANK = b;
+
+      wire [SLOT_BITS-1:0] lane = BANK - ren_low;
+      reg [REN_FIELD_BITS-1:0] field;
+      integer i;
+
+      always @* begin
+        field = {REN_FIELD_BITS{1'b0}};
+        for (i = 0; i < WIDTH; i = i + 1) begin
+          field = field | ({REN_FIELD_BITS{lane == i[SLOT_BITS-1:0]}}
+              & ren_slot_field[i*REN_FIELD_BITS+:REN_FIELD_BITS]);
+        end
+      end
+
+      assign ren_bank_field[b*REN_FIELD_BITS+:REN_FIELD_BITS] = field;
+    end
+  endgenerate
+
+  // Clamp the commit to the micro-ops in flight
+  wire [ROB_BITS-1:0] cmt_in_flight = pick_id(cmt_select, in_flight);
+  wire [WIDTH-1:0] cmt_lane;
+
+  generate
+    for (k = 0; k < WIDTH; k = k + 1) begin : g_cmt_lane
+      localparam [ROB_BITS-1:0] LANE_ID = k;
+
+      assign cmt_lane[k] = (&s_cmt_valid[k:0]) & (cmt_in_flight > LANE_ID);
+    end
+  endgenerate
+
+  wire [COUNT_BITS-1:0] cmt_count = count_ones(cmt_lane);
+
+  // Take the flush when r + 1 lies between the head after this cycle's
+  // commit and the tail
+  wire [ROB_BITS-1:0] flush_head = pick_id(flush_select, head_reg);
+  wire [ROB_BITS-1:0] flush_in_flight = pick_id(flush_select, in_flight);
+  wire [ROB_BITS-1:0] flush_stop = s_flush_rob + ONE_ID;
+  wire [ROB_BITS-1:0] flush_reach = flush_stop - flush_head;
+  wire flush_cmt_same = (s_cmt_thread == s_flush_thread);
+  wire [ROB_BITS-1:0] flush_cmt_count = {
+    {(ROB_BITS - COUNT_BITS) {1'b0}}, flush_cmt_same ? cmt_count : {COUNT_BITS{1'b0}}
+  };
+
+  assign flush_take = s_flush_valid & (|flush_select) & ~rst & (flush_reach <= flush_in_flight)
+      & (flush_reach >= flush_cmt_count);
+
+  // Walks of every thread
+  wire [THREADS-1:0] walk_request;
+  wire [THREADS-1:0] grant_first;
+  wire [THREADS-1:0] grant_second;
+  wire [THREADS-1:0] walk_grant = grant_first | grant_second;
+  wire [THREADS*WIDTH-1:0] walk_lane;
+  wire [THREADS*LOG_BITS-1:0] walk_index;
+  wire [THREADS-1:0] recover_next;
+  wire [THREADS-1:0] walk_clear_next;
+  wire [THREADS-1:0] walk_step;
+
+  // Entry fields for the read ports
+  wire [THREADS*LOG_DEPTH*REN_FIELD_BITS-1:0] cmt_entries;
+  wire [THREADS*LOG_DEPTH*REDO_FIELD_BITS-1:0] redo_entries;
+  wire [THREADS*LOG_DEPTH*WALK_FIELD_BITS-1:0] walk_entries;
+
+  // Rows that each thread writes, commits and releases in each bank
+  wire [THREAD_BANKS*ROW_BITS-1:0] ren_row;
+  wire [THREAD_BANKS*ROW_BITS-1:0] cmt_row;
+  wire [THREAD_BANKS*ROW_BITS-1:0] walk_row;
+  wire [THREAD_BANKS-1:0] ren_bank_write;
+  wire [THREAD_BANKS-1:0] cmt_bank_clear;
+  wire [THREAD_BANKS-1:0] walk_bank_clear;
+  wire [THREADS*LOG_BITS-1:0] head_index;
+
+  generate
+    for (t = 0; t < THREADS; t = t + 1) begin : g_thread
+      localparam [THREAD_BITS-1:0] THREAD = t;
+
+      wire [ROB_BITS-1:0] head_id = head_reg[t*ROB_BITS+:ROB_BITS];
+      wire [ROB_BITS-1:0] tail_id = tail_reg[t*ROB_BITS+:ROB_BITS];
+      wire [ROB_BITS-1:0] in_flight_id = in_flight[t*ROB_BITS+:ROB_BITS];
+      wire offered = ren_offer & ren_select[t];
+      wire flushed = flush_take & flush_select[t];
+
+      // Advance the head by the commit, and the tail by the group or to r + 1
+      wire [ROB_BITS-1:0] cmt_step = {
+        {(ROB_BITS - COUNT_BITS) {1'b0}}, cmt_select[t] ? cmt_count : {COUNT_BITS{1'b0}}
+      };
+      wire [ROB_BITS-1:0] ren_step = {
+        {(ROB_BITS - COUNT_BITS) {1'b0}}, offered ? ren_count : {COUNT_BITS{1'b0}}
+      };
+      wire [ROB_BITS-1:0] tail_grown = tail_id + ren_step;
+
+      assign head_next[t*ROB_BITS+:ROB_BITS]  = head_id + cmt_step;
+      assign tail_next[t*ROB_BITS+:ROB_BITS]  = flushed ? flush_stop : tail_grown;
+      assign head_index[t*LOG_BITS+:LOG_BITS] = head_id[LOG_BITS-1:0];
+
+      // Measure the log room from registered counts. The flush only selects
+      // between the two results, to keep its late compare off the adders.
+      wire [ROB_BITS-1:0] grown_used = in_flight_id + ren_step - cmt_step;
+      wire [ROB_BITS-1:0] flushed_used = flush_reach - cmt_step;
+
+      assign log_room_next[t] = flushed ? (flushed_used <= ROOM_LIMIT) : (grown_used <= ROOM_LIMIT);
+
+      // Sequence the restore, the redo and the release walk
+      wire [LOG_BITS-1:0] redo_index;
+      wire [WIDTH-1:0] redo_lane;
+
+      pyr_ren_log_seq #(
+          .THREADS(THREADS),
+          .AREGS(AREGS),
+          .PREGS(PREGS),
+          .WIDTH(WIDTH),
+          .ROB_BITS(ROB_BITS),
+          .CKPTS(CKPTS),
+          .WR_LANES(WR_LANES),
+          .OP_BITS(OP_BITS)
+      ) u_seq (
+          .clk(clk),
+          .rst(rst),
+          .head(head_id),
+          .tail(tail_id),
+          .tail_grown(tail_grown),
+          .flush(flushed),
+          .flush_rob(s_flush_rob),
+          .restore(restore_valid & (restore_thread == THREAD)),
+          .restore_ckpt(restore_ckpt),
+          .restore_first(restore_first),
+          .redo_index(redo_index),
+          .redo_lane(redo_lane),
+          .walk_request(walk_request[t]),
+          .walk_grant(walk_grant[t]),
+          .walk_index(walk_index[t*LOG_BITS+:LOG_BITS]),
+          .walk_lane(walk_lane[t*WIDTH+:WIDTH]),
+          .recover_next(recover_next[t]),
+          .walk_clear_next(walk_clear_next[t]),
+          .walk_step(walk_step[t])
+      );
+
+      assign recover_clear_next[t] = ~recover_next[t] & walk_clear_next[t];
+
+      // Read the redo entries of the thread
+      wire [WIDTH*REDO_FIELD_BITS-1:0] redo_field;
+
+      pyr_ren_log_read #(
+          .THREADS(THREADS),
+          .AREGS(AREGS),
+          .PREGS(PREGS),
+          .WIDTH(WIDTH),
+          .ROB_BITS(ROB_BITS),
+          .CKPTS(CKPTS),
+          .WR_LANES(WR_LANES),
+          .OP_BITS(OP_BITS),
+          .SOURCES(1),
+          .PICKS(1),
+          .FIELD_BITS(REDO_FIELD_BITS)
+      ) u_redo_read (
+          .entries(redo_entries[t*LOG_DEPTH*REDO_FIELD_BITS+:LOG_DEPTH*REDO_FIELD_BITS]),
+          .start(redo_index),
+          .pick(1'b1),
+          .lanes(redo_field)
+      );
+
+      for (k = 0; k < WIDTH; k = k + 1) begin : g_redo_lane
+        wire [REDO_FIELD_BITS-1:0] field = redo_field[k*REDO_FIELD_BITS+:REDO_FIELD_BITS];
+
+        assign redo_valid[t*WIDTH+k] = redo_lane[k] & field[0];
+        assign redo_areg[(t*WIDTH+k)*AREG_BITS+:AREG_BITS] = field[1+:AREG_BITS];
+        assign redo_tag[(t*WIDTH+k)*TAG_BITS+:TAG_BITS] = field[1+AREG_BITS+:TAG_BITS];
+      end
+
+      // Place the writes and clears of the thread in bank rows
+      wire [LOG_BITS-1:0] walk_first = walk_index[t*LOG_BITS+:LOG_BITS];
+      wire [LOG_BANKS-1:0] cmt_bank_valid = lanes_to_banks(head_id[SLOT_BITS-1:0], cmt_lane);
+      wire [LOG_BANKS-1:0] walk_bank_valid = lanes_to_banks(
+          walk_first[SLOT_BITS-1:0], walk_lane[t*WIDTH+:WIDTH]
+      );
+
+      for (b = 0; b < LOG_BANKS; b = b + 1) begin : g_bank
+        localparam TB = t * LOG_BANKS + b;
+        localparam [SLOT_BITS-1:0] BANK = b;
+
+        assign ren_row[TB*ROW_BITS+:ROW_BITS] = bank_row(tail_id[LOG_BITS-1:0], BANK);
+        assign cmt_row[TB*ROW_BITS+:ROW_BITS] = bank_row(head_id[LOG_BITS-1:0], BANK);
+        assign walk_row[TB*ROW_BITS+:ROW_BITS] = bank_row(walk_first, BANK);
+        assign ren_bank_write[TB] = offered & ren_bank_valid[b];
+        assign cmt_bank_clear[TB] = cmt_select[t] & cmt_bank_valid[b];
+        assign walk_bank_clear[TB] = walk_grant[t] & walk_bank_valid[b];
+      end
+    end
+  endgenerate
+
+  // Write, commit and release each entry. Only the destination and release
+  // bits wait for the flush decision. The other fields of a dropped group
+  // land beyond the tail, in entries that hold nothing, because the ready bit
+  // keeps the release walk at least W entries ahead.
+  generate
+    for (t = 0; t < THREADS; t = t + 1) begin : g_entry_thread
+      for (j = 0; j < ROWS; j = j + 1) begin : g_row
+        localparam [ROW_BITS-1:0] ROW = j;
+
+        for (b = 0; b < LOG_BANKS; b = b + 1) begin : g_bank
+          localparam E = t * LOG_DEPTH + j * LOG_BANKS + b;
+          localparam TB = t * LOG_BANKS + b;
+
+          wire write = ren_bank_write[TB] & (ren_row[TB*ROW_BITS+:ROW_BITS] == ROW);
+          wire keep = write & ~ren_flushed;
+          wire commit = cmt_bank_clear[TB] & (cmt_row[TB*ROW_BITS+:ROW_BITS] == ROW);
+          wire freed = walk_bank_clear[TB] & (walk_row[TB*ROW_BITS+:ROW_BITS] == ROW);
+          wire [REN_FIELD_BITS-1:0] field = ren_bank_field[b*REN_FIELD_BITS+:REN_FIELD_BITS];
+
+          assign entry_dest_next[E] = keep ? field[0] : entry_dest_reg[E];
+          assign entry_release_next[E] = keep ? field[0] : entry_release_reg[E] & ~commit & ~freed;
+          assign entry_areg_next[E*AREG_BITS+:AREG_BITS] =
+              write ? field[1+:AREG_BITS] : entry_areg_reg[E*AREG_BITS+:AREG_BITS];
+          assign entry_tag_next[E*TAG_BITS+:TAG_BITS] =
+              write ? field[1+AREG_BITS+:TAG_BITS] : entry_tag_reg[E*TAG_BITS+:TAG_BITS];
+          assign entry_old_next[E*TAG_BITS+:TAG_BITS] =
+              write ? field[1+AREG_BITS+TAG_BITS+:TAG_BITS] : entry_old_reg[E*TAG_BITS+:TAG_BITS];
+
+          // Pack the fields for the read ports
+          assign cmt_entries[E*REN_FIELD_BITS+:REN_FIELD_BITS] = {
+            entry_old_reg[E*TAG_BITS+:TAG_BITS],
+            entry_tag_reg[E*TAG_BITS+:TAG_BITS],
+            entry_areg_reg[E*AREG_BITS+:AREG_BITS],
+            entry_dest_reg[E]
+          };
+          assign redo_entries[E*REDO_FIELD_BITS+:REDO_FIELD_BITS] = {
+            entry_tag_reg[E*TAG_BITS+:TAG_BITS],
+            entry_areg_reg[E*AREG_BITS+:AREG_BITS],
+            entry_dest_reg[E]
+          };
+          assign walk_entries[E*WALK_FIELD_BITS+:WALK_FIELD_BITS] = {
+            entry_tag_reg[E*TAG_BITS+:TAG_BITS], entry_release_reg[E]
+          };
+        end
+      end
+    end
+  endgenerate
+
+  // Read the committed entries into the commit stage
+  wire [WIDTH*REN_FIELD_BITS-1:0] cmt_field;
+
+  pyr_ren_log_read #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS),
+      .SOURCES(THREADS),
+      .PICKS(1),
+      .FIELD_BITS(REN_FIELD_BITS)
+  ) u_cmt_read (
+      .entries(cmt_entries),
+      .start(head_index),
+      .pick(cmt_select),
+      .lanes(cmt_field)
+  );
+
+  reg [WIDTH-1:0] cmt_valid_next;
+  reg [WIDTH*AREG_BITS-1:0] cmt_areg_next;
+  reg [WIDTH*TAG_BITS-1:0] cmt_tag_next;
+  reg [WIDTH*TAG_BITS-1:0] cmt_old_next;
+  integer c;
+
+  always @* begin
+    for (c = 0; c < WIDTH; c = c + 1) begin
+      cmt_valid_next[c] = cmt_lane[c] & cmt_field[c*REN_FIELD_BITS];
+      cmt_areg_next[c*AREG_BITS+:AREG_BITS] = cmt_field[c*REN_FIELD_BITS+1+:AREG_BITS];
+      cmt_tag_next[c*TAG_BITS+:TAG_BITS] = cmt_field[c*REN_FIELD_BITS+1+AREG_BITS+:TAG_BITS];
+      cmt_old_next[c*TAG_BITS+:TAG_BITS] =
+          cmt_field[c*REN_FIELD_BITS+1+AREG_BITS+TAG_BITS+:TAG_BITS];
+    end
+  end
+
+  assign cmt_write_valid = cmt_valid_reg;
+  assign cmt_write_thread = cmt_thread_reg;
+  assign cmt_write_areg = cmt_areg_reg;
+  assign cmt_write_tag = cmt_tag_reg;
+  assign cmt_free_tag = cmt_old_reg;
+  assign head = head_reg;
+
+  // Grant the release lanes, urgent walks first, then by flush age
+  generate
+    if (THREADS > 1) begin : g_grant
+      wire [THREADS-1:0] walk_urgent;
+
+      // Find the walks fewer than W entries ahead of their tail
+      for (t = 0; t < THREADS; t = t + 1) begin : g_urgent
+        wire [LOG_BITS-1:0] tail_index = tail_reg[t*ROB_BITS+:LOG_BITS];
+        wire [LOG_BITS-1:0] ahead = walk_index[t*LOG_BITS+:LOG_BITS] - tail_index;
+
+        assign walk_urgent[t] = (ahead < WIDTH_INDEX);
+      end
+
+      pyr_ren_log_grant #(
+          .THREADS(THREADS),
+          .AREGS(AREGS),
+          .PREGS(PREGS),
+          .WIDTH(WIDTH),
+          .ROB_BITS(ROB_BITS),
+          .CKPTS(CKPTS),
+          .WR_LANES(WR_LANES),
+          .OP_BITS(OP_BITS)
+      ) u_grant (
+          .clk(clk),
+          .rst(rst),
+          .flush({THREADS{flush_take}} & flush_select),
+          .request(walk_request),
+          .urgent(walk_urgent),
+          .grant_first(grant_first),
+          .grant_second(grant_second)
+      );
+    end else begin : g_single
+      assign grant_first  = walk_request;
+      assign grant_second = 1'b0;
+    end
+  endgenerate
+
+  // Read the two granted walks and push the tags still held
+  wire [2*WIDTH*WALK_FIELD_BITS-1:0] walk_field;
+
+  pyr_ren_log_read #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS),
+      .SOURCES(THREADS),
+      .PICKS(2),
+      .FIELD_BITS(WALK_FIELD_BITS)
+  ) u_walk_read (
+      .entries(walk_entries),
+      .start(walk_index),
+      .pick({grant_second, grant_first}),
+      .lanes(walk_field)
+  );
+
+  generate
+    for (g = 0; g < 2; g = g + 1) begin : g_walk
+      wire [THREADS-1:0] granted = (g == 0) ? grant_first : grant_second;
+      reg [WIDTH-1:0] in_range;
+      integer i;
+
+      always @* begin
+        in_range = {WIDTH{1'b0}};
+        for (i = 0; i < THREADS; i = i + 1) begin
+          in_range = in_range | ({WIDTH{granted[i]}} & walk_lane[i*WIDTH+:WIDTH]);
+        end
+      end
+
+      for (k = 0; k < WIDTH; k = k + 1) begin : g_lane
+        localparam L = g * WIDTH + k;
+
+        assign rec_push_valid[L] = in_range[k] & walk_field[L*WALK_FIELD_BITS];
+        assign rec_push_tag[L*TAG_BITS+:TAG_BITS] = walk_field[L*WALK_FIELD_BITS+1+:TAG_BITS];
+      end
+    end
+  endgenerate
+
+  // Raise the ready bit when no term holds it low
+  assign ready_next = ~recover_next & log_room_next & walk_clear_next
+      & {THREADS{free_room_next & out_room_next}};
+
+  // Gate ready with reset because the register still shows its old value in
+  // the first reset cycle.
+  assign s_ren_ready = ready_reg & {THREADS{~rst}};
+
+  assign perf_renamed = perf_renamed_reg;
+  assign perf_stall_free = perf_stall_free_reg;
+  assign perf_stall_log = perf_stall_log_reg;
+  assign perf_stall_recover = perf_stall_recover_reg;
+  assign perf_stall_down = perf_stall_down_reg;
+  assign perf_walk = perf_walk_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      entry_dest_reg <= {(THREADS * LOG_DEPTH) {1'b0}};
+      entry_release_reg <= {(THREADS * LOG_DEPTH) {1'b0}};
+      head_reg <= {(THREADS * ROB_BITS) {1'b0}};
+      tail_reg <= {(THREADS * ROB_BITS) {1'b0}};
+      ready_reg <= {THREADS{1'b0}};
+      free_room_reg <= 1'b1;
+      out_room_reg <= 1'b1;
+      log_room_reg <= {THREADS{1'b1}};
+      recover_clear_reg <= {THREADS{1'b1}};
+      cmt_valid_reg <= {WIDTH{1'b0}};
+      perf_renamed_reg <= {COUNT_BITS{1'b0}};
+      perf_stall_free_reg <= {THREADS{1'b0}};
+      perf_stall_log_reg <= {THREADS{1'b0}};
+      perf_stall_recover_reg <= {THREADS{1'b0}};
+      perf_stall_down_reg <= {THREADS{1'b0}};
+      perf_walk_reg <= {THREADS{1'b0}};
+    end else begin
+      entry_dest_reg <= entry_dest_next;
+      entry_release_reg <= entry_release_next;
+      head_reg <= head_next;
+      tail_reg <= tail_next;
+      ready_reg <= ready_next;
+      free_room_reg <= free_room_next;
+      out_room_reg <= out_room_next;
+      log_room_reg <= log_room_next;
+      recover_clear_reg <= recover_clear_next;
+      cmt_valid_reg <= cmt_valid_next;
+      perf_renamed_reg <= ren_keep ? ren_count : {COUNT_BITS{1'b0}};
+      perf_stall_free_reg <= ~ready_reg & {THREADS{~free_room_reg}};
+      perf_stall_log_reg <= ~ready_reg & ~log_room_reg;
+      perf_stall_recover_reg <= ~ready_reg & ~recover_clear_reg;
+      perf_stall_down_reg <= ~ready_reg & {THREADS{~out_room_reg}};
+      perf_walk_reg <= walk_step;
+    end
+  end
+
+  always @(posedge clk) begin
+    entry_areg_reg <= entry_areg_next;
+    entry_tag_reg <= entry_tag_next;
+    entry_old_reg <= entry_old_next;
+    cmt_thread_reg <= s_cmt_thread;
+    cmt_areg_reg <= cmt_areg_next;
+    cmt_tag_reg <= cmt_tag_next;
+    cmt_old_reg <= cmt_old_next;
+  end
+
+  // Select the id of the thread picked by a one-hot vector
+  function [ROB_BITS-1:0] pick_id;
+    input [THREADS-1:0] select;
+    input [THREADS*ROB_BITS-1:0] ids;
+    integer i;
+    begin
+      pick_id = {ROB_BITS{1'b0}};
+      for (i = 0; i < THREADS; i = i + 1) begin
+        pick_id = pick_id | ({ROB_BITS{select[i]}} & ids[i*ROB_BITS+:ROB_BITS]);
+      end
+    end
+  endfunction
+
+  // Count the slots of a prefix
+  function [COUNT_BITS-1:0] count_ones;
+    input [WIDTH-1:0] bits;
+    integer i;
+    begin
+      count_ones = {COUNT_BITS{1'b0}};
+      for (i = 0; i < WIDTH; i = i + 1) begin
+        count_ones = count_ones + {{(COUNT_BITS - 1) {1'b0}}, bits[i]};
+      end
+    end
+  endfunction
+
+  // Mark the banks of the lanes that start at a given entry
+  function [LOG_BANKS-1:0] lanes_to_banks;
+    input [SLOT_BITS-1:0] low;
+    input [WIDTH-1:0] lane_valid;
+    integer i;
+    reg [SLOT_BITS-1:0] bank;
+    begin
+      lanes_to_banks = {LOG_BANKS{1'b0}};
+      for (i = 0; i < WIDTH; i = i + 1) begin
+        bank = low + i[SLOT_BITS-1:0];
+        lanes_to_banks[bank] = lane_valid[i];
+      end
+    end
+  endfunction
+
+  // Find the row of a bank among the entries from a start
+  function [ROW_BITS-1:0] bank_row;
+    input [LOG_BITS-1:0] start;
+    input [SLOT_BITS-1:0] bank;
+    reg [SLOT_BITS-1:0] lane;
+    reg wrap;
+    begin
+      lane = bank - start[SLOT_BITS-1:0];
+      wrap = (lane > ~start[SLOT_BITS-1:0]);
+      bank_row = start[LOG_BITS-1:SLOT_BITS] + {{(ROW_BITS - 1) {1'b0}}, wrap};
+    end
+  endfunction
+
 endmodule

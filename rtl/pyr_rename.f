@@ -3,6 +3,9 @@ rtl/pyr_ren_dep.v
 rtl/pyr_ren_free.v
 rtl/pyr_ren_map.v
 rtl/pyr_ren_ckpt.v
+rtl/pyr_ren_log_read.v
+rtl/pyr_ren_log_seq.v
+rtl/pyr_ren_log_grant.v
 rtl/pyr_ren_log.v
 rtl/pyr_ren_ready.v
 rtl/pyr_ren_out.v
