@@ -12,3 +12,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/pyr_repair.v" -match "*rd_spec_self*"
 // reads none of it.
 lint_off -rule UNUSEDSIGNAL -file "*/pyr_top.v" -match "*guard_active*"
 lint_off -rule UNUSEDSIGNAL -file "*/pyr_top.v" -match "*guard_watch_*"
+
+// The commit ids of the rename engine are read by its protocol checker only,
+// because the engine commits its oldest micro-ops in flight.
+lint_off -rule UNUSEDSIGNAL -file "*/pyr_rename.v" -match "*s_cmt_rob*"
