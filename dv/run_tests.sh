@@ -88,6 +88,18 @@ else
   echo "note: dv/checkers/pyr_binds.sv not present, building without bound checkers"
 fi
 
+# Other testbenches, chosen by the prefix of the build name: prefix, source
+# list, top module, folder of bound checkers and extra Verilator options. The
+# checkers of a folder are built in once its *_binds.sv file exists. Every
+# other build is a register file build. The rename testbench's many small
+# classes compile in half the processor time when grouped into four files.
+families_text=$(
+  cat << 'TABLE'
+ren_ dv/rename/tb.f pyr_ren_tb_top dv/rename/checkers --output-groups 4
+int_ dv/integ/tb.f pyr_int_top dv/rename/checkers
+TABLE
+)
+
 # Models are verilated once per build and compiled at -Og, split into many
 # files so that the compile spreads over every job. On the default build -Og
 # compiles in 90% of the processor time of -O1 and runs as fast, while -O0
@@ -119,17 +131,63 @@ build_options() {
     { read -r origin; [ "$origin" != undefined ] || exit 1; cat; }
 }
 
+# Print the source list, top module, checker folder and extra options of a
+# build's family, or nothing for a register file build
+family_of() {
+  local build=$1 prefix rest
+  while read -r prefix rest; do
+    if [ -n "$prefix" ] && [[ "$build" == "$prefix"* ]]; then
+      echo "$rest"
+      return
+    fi
+  done <<< "$families_text"
+}
+
 # Build one parameter set: verilate, then compile with the jobs of the
 # calling make
 build_one() {
   local build=$1 dir=$out/$1 start=$SECONDS options verilated TIMEFORMAT='%U %S'
   local sources verilator_options compile_options gopts coverage_options cpu lock=()
+  local makefile=Vpyr_tb_top.mk
   read -r -a sources <<< "$sources_text"
   read -r -a verilator_options <<< "$verilator_text"
   read -r -a compile_options <<< "$compile_text"
   if [[ " $coverage_builds " == *" $build "* ]]; then
     read -r -a coverage_options <<< "$coverage_text"
     verilator_options+=("${coverage_options[@]}")
+  fi
+  local list top checkers extra extra_options binds file index
+  read -r list top checkers extra <<< "$(family_of "$build")"
+  if [ -n "$list" ]; then
+    if ! [ -f "$list" ]; then
+      mkdir -p "$dir"
+      echo "source list $list missing" > "$dir/build.log"
+      echo "build $build: FAILED, source list $list missing"
+      return 1
+    fi
+    sources=(-f "$list")
+    binds=$(ls "$checkers"/*_binds.sv 2> /dev/null | head -n 1)
+    if [ -n "$binds" ]; then
+      for file in "$checkers"/*.vlt; do
+        [ -f "$file" ] && sources+=("$file")
+      done
+      for file in "$checkers"/*.sv; do
+        [ -f "$file" ] && [ "$file" != "$binds" ] && sources+=("$file")
+      done
+      sources+=("$binds")
+    else
+      echo "build $build: note: no *_binds.sv in $checkers, building without bound checkers"
+    fi
+    for ((index = 0; index < ${#verilator_options[@]}; index++)); do
+      [ "${verilator_options[index]}" = --top-module ] && verilator_options[index + 1]=$top
+    done
+    verilator_options+=("-I$checkers")
+    [ -n "$extra" ] && read -r -a extra_options <<< "$extra" && verilator_options+=("${extra_options[@]}")
+    makefile=V$top.mk
+
+    # Drop the archive, which keeps members of an earlier build whose files
+    # were grouped differently
+    rm -f "$dir/obj/V${top}__ALL.a"
   fi
   mkdir -p "$dir"
   rm -f "$dir/Vpyr_tb"
@@ -151,7 +209,7 @@ build_one() {
     return 1
   fi
   verilated=$((SECONDS - start))
-  if { time make -s --no-print-directory -C "$dir/obj" -f Vpyr_tb_top.mk \
+  if { time make -s --no-print-directory -C "$dir/obj" -f "$makefile" \
       "${compile_options[@]}" >> "$dir/build.log" 2>&1; } 2> "$dir/compile.cpu" \
       && [ -x "$dir/Vpyr_tb" ]; then
     cpu=$(cat "$dir/verilator.cpu" "$dir/compile.cpu" | awk '{ cpu[NR] = $1 + $2 }
@@ -222,7 +280,7 @@ for build in "${builds[@]}"; do
   registers=512
   for option in $(build_options "$build" 2> /dev/null); do
     case "$option" in
-      -GISSUE_WIDTH=*) width=${option#*=} ;;
+      -GISSUE_WIDTH=*|-GWIDTH=*) width=${option#*=} ;;
       -GPREGS=*) registers=${option#*=} ;;
     esac
   done
@@ -269,7 +327,8 @@ for build in "${builds[@]}"; do
   rm -f "$out/$build/Vpyr_tb"
 done
 export out coverage coverage_builds test_timeout known_list
-export -f build_one build_options run_one seed_hash
+export families_text
+export -f build_one build_options family_of run_one seed_hash
 export sources_text="${sources[*]}" verilator_text="${verilator_options[*]}" \
   compile_text="${compile_options[*]}" coverage_text="${coverage_options[*]}"
 make_jobs=(-j "$jobs")

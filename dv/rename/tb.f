@@ -1,0 +1,2 @@
+-f rtl/pyr_rename.f
+-f dv/rename/bench.f
