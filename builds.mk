@@ -65,3 +65,7 @@ BUILD_ren_t6w3 := -GTHREADS=6 -GAREGS=12 -GPREGS=128 -GWIDTH=3 -GROB_BITS=4 -GCK
 # proof build for SymbiYosys
 BUILD_ren_proof := -GTHREADS=2 -GAREGS=8 -GPREGS=32 -GWIDTH=2 -GROB_BITS=4 -GCKPTS=2 \
   -GWR_LANES=2
+
+# Integration build: parameter overrides for pyr_int_top, in which the rename
+# engine drives the register file, as -G options. It is run at the top level.
+BUILD_int_default :=
