@@ -17,6 +17,11 @@ CONTROL_STEMS = tuple("valid ready kill flush pass grant claim hold count state 
                       "oldest match last pause conflict live lost wait settled effective demand "
                       "rival removed drain watch onehot keep".split())
 CONTROL_WORDS = {"en", "sel", "req", "hit", "win"}
+BLOCKS = ("regfile", "rename")
+
+# Test filled in by the draw, by block and for a reset value
+DEFAULT_TEST = {"regfile": {False: "random t2b8 dune", True: "reset_traffic t1b4 kestrel"},
+                "rename": {False: "random ren_t1w2 bluebell", True: "random ren_t1w2 bluebell"}}
 KEYWORDS = {"assign", "begin", "case", "casez", "default", "else", "end", "if"}
 NAME = r"(?<![\w'$`])([A-Za-z_][\w$]*)(\s*\()?"
 
@@ -137,7 +142,18 @@ def mutate(line, start, end):
 
 
 def unit_of(path):
-    return os.path.basename(path)[:-2].split("_")[1].replace("bank", "prf")
+    words = os.path.basename(path)[:-2].split("_")
+    return words[2] if words[1] == "ren" else words[1].replace("bank", "prf")
+
+
+def block_files(commit, block):
+    """RTL files of a block at a commit, without the top of the block"""
+    if block == "rename":
+        listed = git("show", f"{commit}:rtl/pyr_rename.f").split()
+        return [path for path in listed if path.endswith(".v") and path != "rtl/pyr_rename.v"]
+    return [path for path in sorted(git("ls-tree", "--name-only", commit, "rtl/").split())
+            if path.endswith(".v") and path != "rtl/pyr_top.v"
+            and not os.path.basename(path).startswith("pyr_ren")]
 
 
 def main():
@@ -145,21 +161,23 @@ def main():
     parser.add_argument("--rev", default="HEAD", help="commit to draw from")
     parser.add_argument("--list", action="store_true", help="print every candidate line")
     parser.add_argument("--write", action="store_true", help="append the draw to the table")
+    parser.add_argument("--block", choices=BLOCKS, default="regfile",
+                        help="register file (default) or rename engine")
     options = parser.parse_args()
     os.chdir(git("rev-parse", "--show-toplevel").strip())
     commit = git("rev-parse", options.rev).strip()
 
     # Collect the candidates of each pool
     pools = {"control": [], "data": []}
-    for path in sorted(git("ls-tree", "--name-only", commit, "rtl/").split()):
-        if path.endswith(".v") and path != "rtl/pyr_top.v":
-            for number, line, start, end, pool, in_reset in scan(git("show", f"{commit}:{path}")):
-                fault = mutate(line, start, end)
-                if fault:
-                    pools[pool].append((path, str(number), *fault, line.strip(), in_reset))
-                    if options.list:
-                        print(f"{pool}\t{path}:{number}\t{fault[0]}\t{line.strip()}")
-    print(f"draw: commit {commit}, " + ", ".join(f"{len(v)} {k} lines" for k, v in pools.items()))
+    for path in block_files(commit, options.block):
+        for number, line, start, end, pool, in_reset in scan(git("show", f"{commit}:{path}")):
+            fault = mutate(line, start, end)
+            if fault:
+                pools[pool].append((path, str(number), *fault, line.strip(), in_reset))
+                if options.list:
+                    print(f"{pool}\t{path}:{number}\t{fault[0]}\t{line.strip()}")
+    print(f"draw: {options.block} block, commit {commit}, "
+          + ", ".join(f"{len(v)} {k} lines" for k, v in pools.items()))
     if options.list:
         return
 
@@ -167,7 +185,8 @@ def main():
     table = [line.rstrip("\n") for line in open(TABLE)]
     rows = [line.removeprefix("# removed\t").split("\t") for line in table
             if line.startswith(("m", "# removed\tm"))]
-    live = [line.split("\t") for line in table if line.startswith("m")]
+    live = [row for row in (line.split("\t") for line in table if line.startswith("m"))
+            if (os.path.basename(row[2]).startswith("pyr_ren")) == (options.block == "rename")]
     taken = {(row[2], row[5]) for row in rows}
     next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
     drawn = []
@@ -186,7 +205,7 @@ def main():
                         or per_unit.total() == PER_POOL:
                     continue
                 per_unit[unit_of(path)] += 1
-                test = "reset_traffic t1b4 kestrel" if in_reset else "random t2b8 dune"
+                test = DEFAULT_TEST[options.block][in_reset]
                 drawn.append([f"m{next_id + len(drawn):02d}", pool, path, number, operator, old,
                               new, test])
                 print("\t".join(drawn[-1]))
