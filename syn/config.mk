@@ -7,7 +7,10 @@ export DESIGN_NAME ?= pyr_top
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export PYR_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(PYR_ROOT)/rtl/|p' $(PYR_ROOT)/rtl/pyr.f)
+
+# Pick the block by its file list, the register file unless told
+export PYR_FILE_LIST ?= rtl/pyr.f
+export VERILOG_FILES = $(shell sed -n 's|^rtl/|$(PYR_ROOT)/rtl/|p' $(PYR_ROOT)/$(PYR_FILE_LIST))
 export VERILOG_INCLUDE_DIRS = $(PYR_ROOT)/rtl
 export SDC_FILE = $(PYR_ROOT)/syn/constraint.sdc
 

@@ -4,16 +4,60 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 if [ $# -gt 1 ]; then
-  echo "usage: syn/pnr.sh [UNIT]" >&2
+  echo "usage: [BLOCK=regfile|rename] syn/pnr.sh [UNIT]" >&2
   exit 2
 fi
 unit=${1:-}
-top=${unit:-pyr_top}
+block=${BLOCK:-}
 root=$PWD
 cores=${NUM_CORES:-2}
-period=$(sed -n 's/^set clk_period \([0-9]*\)$/\1/p' syn/constraint.sdc)
 
-# Reduced size of the block
+# Find the block of the unit
+# A unit belongs to the block whose file list holds its source file.
+if [ -n "$unit" ]; then
+  source_file=$(grep -l "^module $unit\b" rtl/*.v | head -1 || true)
+  if [ -z "$source_file" ]; then
+    echo "pnr: error: no module $unit in rtl/" >&2
+    exit 1
+  fi
+  if grep -qxF "$source_file" rtl/pyr_rename.f; then
+    unit_block=rename
+  elif grep -qxF "$source_file" rtl/pyr.f; then
+    unit_block=regfile
+  else
+    echo "pnr: error: $source_file is in neither rtl/pyr.f nor rtl/pyr_rename.f" >&2
+    exit 1
+  fi
+  if [ -n "$block" ] && [ "$block" != "$unit_block" ]; then
+    echo "pnr: error: $unit belongs to BLOCK=$unit_block, not BLOCK=$block" >&2
+    exit 1
+  fi
+  block=$unit_block
+fi
+
+# Pick the file list and constraints of the block
+case ${block:-regfile} in
+  regfile)
+    block_top=pyr_top
+    file_list=rtl/pyr.f
+    block_sdc=syn/constraint.sdc
+    unit_sdc=syn/unit.sdc
+    ;;
+  rename)
+    block_top=pyr_rename
+    file_list=rtl/pyr_rename.f
+    block_sdc=syn/rename.sdc
+    unit_sdc=syn/rename_unit.sdc
+    ;;
+  *)
+    echo "pnr: error: BLOCK must be regfile or rename, not $block" >&2
+    exit 2
+    ;;
+esac
+top=${unit:-$block_top}
+period=$(sed -n 's/^set clk_period \([0-9]*\)$/\1/p' $block_sdc)
+
+# Reduced size of the register file
 # The full build is far past the 40,000 cells the flow lays out in reasonable
 # time. The banks alone are about 21,000 cells at their smallest legal size
 # (128 registers of 32 bits in flops), so the rest of the block is cut to its
@@ -27,8 +71,16 @@ params="THREADS 2 PREGS 128 BANKS 4 READ_PORTS 1 WRITE_PORTS 1 ISSUE_WIDTH 2 DAT
 params+=" IQ_ENTRIES 8 IQ_THREAD_CAP 8 PORT_CLASSES 42 ROB_BITS 3 OP_BITS 1 LAT_MUL 1 LAT_LOAD 3"
 params+=" GUARD_KILLS 1 GUARD_WAIT 16"
 variant=reduced
-sdc=$root/syn/constraint.sdc
-work=$root/build/pnr/pyr_top
+sdc=$root/$block_sdc
+work=$root/build/pnr/$top
+
+# Default size of the rename engine
+# The engine has no reduced build, so it is laid out at the full default
+# parameters. The gate-level testbench drives the register file only.
+if [ -z "$unit" ] && [ "$top" = pyr_rename ]; then
+  params=""
+  variant=base
+fi
 
 # Default size of one unit
 # A unit is laid out at the full default parameters. The flow takes one SDC
@@ -36,7 +88,6 @@ work=$root/build/pnr/pyr_top
 if [ -n "$unit" ]; then
   params=""
   variant=base
-  work=$root/build/pnr/$unit
   sdc=$work/$unit.sdc
 fi
 
@@ -45,14 +96,14 @@ fi
 for tool in yosys openroad iverilog vvp python3; do
   command -v $tool >/dev/null || { echo "pnr: error: $tool is not on PATH" >&2; exit 1; }
 done
-[ -n "$period" ] || { echo "pnr: error: no clk_period in syn/constraint.sdc" >&2; exit 1; }
+[ -n "$period" ] || { echo "pnr: error: no clk_period in $block_sdc" >&2; exit 1; }
 if ! grep -q "^module $top\b" rtl/*.v; then
   echo "pnr: error: no module $top in rtl/" >&2
   exit 1
 fi
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" PYR_ROOT="$root"
-  DESIGN_NAME="$top" DESIGN_NICKNAME="$top" FLOW_VARIANT=$variant NUM_CORES="$cores"
+  PYR_FILE_LIST="$file_list" DESIGN_NAME="$top" DESIGN_NICKNAME="$top" FLOW_VARIANT=$variant NUM_CORES="$cores"
   VERILOG_TOP_PARAMS="$params" SDC_FILE="$sdc")
 corners=$("${flow[@]}" -s print-CORNERS 2>/dev/null | sed -n 's/^CORNERS: //p')
 [ -n "$corners" ] || { echo "pnr: error: no CORNERS in the flow configuration" >&2; exit 1; }
@@ -74,20 +125,20 @@ run_flow() {
   echo "pnr $top: $step took $(( (SECONDS - start) / 60 )) min"
 }
 
-if [ -n "$unit" ]; then
-  echo "pnr $top: default parameters on $cores cores in $work"
-else
+if [ -n "$params" ]; then
   echo "pnr $top: reduced build $params on $cores cores in $work"
+else
+  echo "pnr $top: default parameters on $cores cores in $work"
 fi
 rm -rf "$work"
 mkdir -p "$work"
-[ -n "$unit" ] && cat syn/constraint.sdc syn/unit.sdc > "$sdc"
+[ -n "$unit" ] && cat $block_sdc $unit_sdc > "$sdc"
 
 run_flow synth synth
 
-# Check the synthesized netlist of the block at gate level
+# Check the synthesized netlist of the register file at gate level
 gate_status=0
-if [ -z "$unit" ]; then
+if [ -z "$unit" ] && [ "$top" = pyr_top ]; then
   bash syn/gate/run_gate.sh "$results/1_2_yosys.v" "$params" "$work/gate" || gate_status=$?
 fi
 

@@ -4,28 +4,73 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 if [ $# -gt 1 ]; then
-  echo "usage: syn/synth.sh [UNIT]" >&2
+  echo "usage: [BLOCK=regfile|rename] syn/synth.sh [UNIT]" >&2
   exit 2
 fi
 unit=${1:-}
-top=${unit:-pyr_top}
+block=${BLOCK:-}
 cores=${NUM_CORES:-2}
 root=$PWD
+
+# Find the block of the unit
+# A unit belongs to the block whose file list holds its source file.
+if [ -n "$unit" ]; then
+  source_file=$(grep -l "^module $unit\b" rtl/*.v | head -1 || true)
+  if [ -z "$source_file" ]; then
+    echo "synth: error: no module $unit in rtl/" >&2
+    exit 1
+  fi
+  if grep -qxF "$source_file" rtl/pyr_rename.f; then
+    unit_block=rename
+  elif grep -qxF "$source_file" rtl/pyr.f; then
+    unit_block=regfile
+  else
+    echo "synth: error: $source_file is in neither rtl/pyr.f nor rtl/pyr_rename.f" >&2
+    exit 1
+  fi
+  if [ -n "$block" ] && [ "$block" != "$unit_block" ]; then
+    echo "synth: error: $unit belongs to BLOCK=$unit_block, not BLOCK=$block" >&2
+    exit 1
+  fi
+  block=$unit_block
+fi
+
+# Pick the file list and constraints of the block
+case ${block:-regfile} in
+  regfile)
+    block_top=pyr_top
+    file_list=rtl/pyr.f
+    block_sdc=syn/constraint.sdc
+    unit_sdc=syn/unit.sdc
+    ;;
+  rename)
+    block_top=pyr_rename
+    file_list=rtl/pyr_rename.f
+    block_sdc=syn/rename.sdc
+    unit_sdc=syn/rename_unit.sdc
+    ;;
+  *)
+    echo "synth: error: BLOCK must be regfile or rename, not $block" >&2
+    exit 2
+    ;;
+esac
+top=${unit:-$block_top}
 work=$root/build/synth/$top
-period=$(sed -n 's/^set clk_period \([0-9]*\)$/\1/p' syn/constraint.sdc)
+period=$(sed -n 's/^set clk_period \([0-9]*\)$/\1/p' $block_sdc)
 
 # Check the tools and the unit
 : "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
 for tool in yosys openroad sta python3; do
   command -v $tool >/dev/null || { echo "synth: error: $tool is not on PATH" >&2; exit 1; }
 done
-[ -n "$period" ] || { echo "synth: error: no clk_period in syn/constraint.sdc" >&2; exit 1; }
+[ -n "$period" ] || { echo "synth: error: no clk_period in $block_sdc" >&2; exit 1; }
 if ! grep -q "^module $top\b" rtl/*.v; then
   echo "synth: error: no module $top in rtl/" >&2
   exit 1
 fi
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" PYR_ROOT="$root"
+  PYR_FILE_LIST="$file_list" SDC_FILE="$root/$block_sdc"
   DESIGN_NAME="$top" DESIGN_NICKNAME="$top" FLOW_VARIANT=base NUM_CORES="$cores")
 
 # Synthesize at full default parameters
@@ -49,8 +94,8 @@ netlist=$results/1_2_yosys.v
 # Time it at the slow corner
 libs=$(cd "$work" && "${flow[@]}" -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES: //p')
 [ -n "$libs" ] || { echo "synth $top: error: no slow-corner libraries" >&2; exit 1; }
-sdc="$root/syn/constraint.sdc"
-[ -n "$unit" ] && sdc="$sdc $root/syn/unit.sdc"
+sdc="$root/$block_sdc"
+[ -n "$unit" ] && sdc="$sdc $root/$unit_sdc"
 echo "synth $top: OpenSTA at the slow corner with $(echo $sdc | sed "s|$root/||g")"
 if ! PYR_LIBS="$libs" PYR_NETLIST="$netlist" PYR_TOP="$top" PYR_SDC="$sdc" \
   PYR_REPORT="$work/timing.txt" NUM_CORES="$cores" \
