@@ -96,14 +96,41 @@ COVERAGE ?= 0
 test:
 	+bash dv/run_tests.sh --out $(TEST_OUT) $(if $(filter 1,$(COVERAGE)),--coverage)
 
-# Coverage of the top-level test runs, merged over the coverage builds
+# Coverage of the top-level test runs, merged over the coverage builds of each
+# block
 coverage:
 	+@status=0; $(MAKE) --no-print-directory test COVERAGE=1 || status=$$?; \
 	  $(MAKE) --no-print-directory coverage-report && exit $$status
 
+# Data files of a list of builds. The rename data is taken out of the register
+# file's, because a register file build name can end a rename build name
+# (default in ren_default).
+coverage_data = $(sort $(foreach build,$(1),$(wildcard $(TEST_OUT)/coverage/*_$(build)_*.dat)))
+REN_COVERAGE_DATA = $(call coverage_data,$(REN_COVERAGE_BUILDS))
+COVERAGE_DATA = $(filter-out $(REN_COVERAGE_DATA),$(call coverage_data,$(COVERAGE_BUILDS)))
+REN_COVERAGE_OPTIONS := --files rtl/pyr_rename.f --exclusions dv/rename/coverage/exclusions.tsv \
+  --cover dv/rename/coverage/pyr_ren_cover.sv
+
+# Report each block against its own limits, then both on the last line, which
+# fails when either report fails
+coverage_summary = sed -nE 's/^coverage: (PASS|FAIL) (.*)$$/\1 (\2)/p' $(1) | tail -n 1
+
 coverage-report:
+	@mkdir -p $(TEST_OUT)/coverage-report $(TEST_OUT)/ren-coverage-report
+	@status=0; \
+	echo "coverage: register file"; \
 	python3 dv/coverage/report.py --builds "$(COVERAGE_BUILDS)" --out $(TEST_OUT)/coverage-report \
-	  $(TEST_OUT)/coverage/*.dat
+	  $(COVERAGE_DATA) | tee $(TEST_OUT)/coverage-report/run.log || status=1; \
+	echo "coverage: rename engine"; \
+	python3 dv/coverage/report.py $(REN_COVERAGE_OPTIONS) --builds "$(REN_COVERAGE_BUILDS)" \
+	  --out $(TEST_OUT)/ren-coverage-report $(REN_COVERAGE_DATA) \
+	  | tee $(TEST_OUT)/ren-coverage-report/run.log || status=1; \
+	regfile=$$($(call coverage_summary,$(TEST_OUT)/coverage-report/run.log)); \
+	rename=$$($(call coverage_summary,$(TEST_OUT)/ren-coverage-report/run.log)); \
+	result=PASS; [ $$status -eq 0 ] || result=FAIL; \
+	echo "coverage: $$result register file $${regfile:-FAIL (no result)}," \
+	  "rename engine $${rename:-FAIL (no result)}"; \
+	exit $$status
 
 # Deliberate one-line RTL faults, each run against its own test, two side by side
 MUTANT_JOBS ?= 2
@@ -117,16 +144,19 @@ mutants:
 formal:
 	bash formal/run_formal.sh
 
-# Synthesis and slow-corner timing on ASAP7, of one unit or the whole block
+# Synthesis and slow-corner timing on ASAP7, of one unit or a whole block. BLOCK
+# is regfile (pyr_top, the default) or rename (pyr_rename), and a unit picks
+# its own block.
 UNIT ?=
+BLOCK ?=
 NUM_CORES ?= 2
 
 .PHONY: synth
 synth:
-	NUM_CORES=$(NUM_CORES) bash syn/synth.sh $(UNIT)
+	BLOCK=$(BLOCK) NUM_CORES=$(NUM_CORES) bash syn/synth.sh $(UNIT)
 
-# Layout on ASAP7 through routing, of the reduced block with gate-level checks
-# or of one unit
+# Layout on ASAP7 through routing, of the reduced register file with gate-level
+# checks, of the rename engine or of one unit
 .PHONY: pnr
 pnr:
-	NUM_CORES=$(NUM_CORES) bash syn/pnr.sh $(UNIT)
+	BLOCK=$(BLOCK) NUM_CORES=$(NUM_CORES) bash syn/pnr.sh $(UNIT)

@@ -48,6 +48,11 @@ REN_BUILDS := ren_default ren_t1w2 ren_t8a16 ren_c1 ren_t6w3
 
 BUILD_ren_default :=
 
+# Rename builds that carry line, branch and user coverage under make coverage.
+# The default build covers the recovery of four threads and the release lane
+# grant, and ren_t1w2 a single thread, a narrow group and ROB id wrap.
+REN_COVERAGE_BUILDS := ren_default ren_t1w2
+
 # one thread, width 2, 128 registers
 BUILD_ren_t1w2 := -GTHREADS=1 -GPREGS=128 -GWIDTH=2 -GROB_BITS=6 -GCKPTS=4 -GWR_LANES=5
 

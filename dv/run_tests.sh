@@ -55,12 +55,12 @@ if [ ! -f "$test_list" ]; then
 else
   while read -r name build seed cycles extra; do
     case "$name" in ''|'#'*) continue ;; esac
-    if [ -z "$cycles" ] || [ -n "$extra" ] || ! [[ "$cycles" =~ ^[0-9]+$ ]]; then
+    if [ -z "$cycles" ] || ! [[ "$cycles" =~ ^[0-9]+$ ]] || ! [[ "$extra" =~ ^(\+[^[:space:]]+( +|$))*$ ]]; then
       record "test list: $name $build $seed $cycles $extra" fail "unparsed line"
       continue
     fi
     if [ -n "$filter" ] && ! [[ "$name $build $seed" =~ $filter ]]; then continue; fi
-    tests+=("$name $build $seed $cycles")
+    tests+=("$name $build $seed $cycles $extra")
   done < "$test_list"
 fi
 
@@ -110,10 +110,11 @@ verilator_options=(--cc --exe --main --timing --assert --timescale 1ns/1ps
 compile_options=(OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og)
 coverage_options=(--coverage-line --coverage-user)
 
-# Pick the builds that carry coverage, COVERAGE_BUILDS of builds.mk
+# Pick the builds that carry coverage, COVERAGE_BUILDS and REN_COVERAGE_BUILDS
+# of builds.mk
 coverage_builds=""
 if [ "$coverage" -eq 1 ]; then
-  coverage_builds=$(printf 'print:\n\t@echo $(COVERAGE_BUILDS)\n' |
+  coverage_builds=$(printf 'print:\n\t@echo $(COVERAGE_BUILDS) $(REN_COVERAGE_BUILDS)\n' |
     make -s --no-print-directory -f builds.mk -f - print)
   if [ -z "$coverage_builds" ]; then
     record "coverage builds" fail "COVERAGE_BUILDS is empty or missing in builds.mk"
@@ -178,6 +179,12 @@ build_one() {
     else
       echo "build $build: note: no *_binds.sv in $checkers, building without bound checkers"
     fi
+
+    # Add the cover points kept beside the source list, bound by their own file
+    for file in "${list%/*}"/coverage/*.vlt "${list%/*}"/coverage/*.sv; do
+      [ -f "$file" ] && sources+=("$file")
+    done
+
     for ((index = 0; index < ${#verilator_options[@]}; index++)); do
       [ "${verilator_options[index]}" = --top-module ] && verilator_options[index + 1]=$top
     done
@@ -223,7 +230,7 @@ build_one() {
 
 # Run one test, leave its verdict in a file and report it
 run_one() {
-  local name=$1 build=$2 seed=$3 cycles=$4 start=$SECONDS
+  local name=$1 build=$2 seed=$3 cycles=$4 start=$SECONDS plusargs=("${@:5}")
   local label="$name $build $seed" base=$out/logs/${name}_${build}_${seed}
   local code reason status coverage_file=() known_text
   if [[ " $coverage_builds " == *" $build "* ]]; then
@@ -232,7 +239,7 @@ run_one() {
   fi
   timeout "$test_timeout" "$out/$build/Vpyr_tb" +test="$name" +build="$build" +seed="$seed" \
     +cycles="$cycles" +verilator+rand+reset+2 +verilator+seed+"$(seed_hash "$seed")" \
-    "${coverage_file[@]}" > "$base.log" 2>&1
+    "${plusargs[@]}" "${coverage_file[@]}" > "$base.log" 2>&1
   code=$?
   if [ $code -eq 124 ]; then
     echo "fail time-out after $test_timeout s" > "$base.verdict"
@@ -309,9 +316,9 @@ plan=$out/plan.mk
     printf '%s:\n\t+@build_one %s\n' "$out/$build/Vpyr_tb" "$build"
   done
   for line in "${tests[@]}"; do
-    read -r name build seed cycles <<< "$line"
-    printf '%s: %s\n\t@run_one %s %s %s %s\n' "$out/logs/${name}_${build}_${seed}.verdict" \
-      "$out/$build/Vpyr_tb" "$name" "$build" "$seed" "$cycles"
+    read -r name build seed cycles extra <<< "$line"
+    printf '%s: %s\n\t@run_one %s %s %s %s %s\n' "$out/logs/${name}_${build}_${seed}.verdict" \
+      "$out/$build/Vpyr_tb" "$name" "$build" "$seed" "$cycles" "$extra"
   done
   printf 'unit:\n\t+@PYR_UNIT_OUT=%s bash dv/unit/run_unit_tests.sh 2>&1 | tee %s; echo $${PIPESTATUS[0]} > %s\n' \
     "$out/unit" "$out/logs/unit.log" "$out/logs/unit.code"

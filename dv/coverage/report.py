@@ -144,10 +144,10 @@ def rtl_points(records, files):
 
 
 # Sum the cover points of the cover module over every parameter set
-def cover_points(records):
+def cover_points(records, cover_file):
     points = {}
     for keys, count in records:
-        if keys.get("t") not in ("user", "covergroup") or keys.get("f") != COVER_FILE:
+        if keys.get("t") not in ("user", "covergroup") or keys.get("f") != cover_file:
             continue
         name = keys["o"] if keys["t"] == "user" else keys["h"]
         points[name] = points.get(name, 0) + count
@@ -163,12 +163,17 @@ def main():
     parser.add_argument("--out", required=True, help="folder for the merged data and report")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.tsv")
     parser.add_argument("--files", default="rtl/pyr.f", help="file list of the block's RTL")
+    parser.add_argument("--cover", default=COVER_FILE, help="cover module of the block")
     parser.add_argument("--builds", default="",
                         help="builds that must each have data, named in the data file names")
-    parser.add_argument("data", nargs="+", help="coverage data files of the test runs")
+    parser.add_argument("data", nargs="*", help="coverage data files of the test runs")
     args = parser.parse_args()
 
     os.makedirs(args.out, exist_ok=True)
+    if not args.data:
+        fail("no coverage data file given")
+    if not os.path.isfile(args.cover):
+        fail(f"cover module {args.cover} missing")
     for path in args.data:
         if not os.path.isfile(path) or os.path.getsize(path) == 0:
             fail(f"coverage data {path} missing or empty")
@@ -267,9 +272,9 @@ def main():
         report.append(f"  {source}:{number} {kind}")
 
     # List the cover points
-    covers = cover_points(records)
+    covers = cover_points(records, args.cover)
     report.append("")
-    report.append(f"Cover points ({len(covers)}, from {COVER_FILE})")
+    report.append(f"Cover points ({len(covers)}, from {args.cover})")
     never = []
     for name in sorted(covers):
         count = covers[name]
@@ -289,7 +294,7 @@ def main():
     if branch_percent < BRANCH_LIMIT:
         errors.append(f"branch coverage {branch_percent:.1f}% is below {BRANCH_LIMIT:.0f}%")
     if not covers:
-        errors.append(f"no cover point of {COVER_FILE} in the data")
+        errors.append(f"no cover point of {args.cover} in the data")
     for name in never:
         errors.append(f"cover point {name} never hit")
     for error in errors:
