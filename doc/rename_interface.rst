@@ -315,8 +315,8 @@ events of cycle n:
 * the free list holds at least W tags, counting the tags taken in cycle n,
 * the release walk of thread t, if one is running, is at least W log entries
   ahead of the thread's next ROB id, counting the releases of cycle n,
-* the output queue has room for every group already inside the engine and
-  one more.
+* the output queue, which holds three groups behind the source-ready stage,
+  has room for every group already inside the engine and one more.
 
 For each micro-op of a taken group, the engine gives:
 

@@ -13,7 +13,7 @@ package pyr_ren_tb_pkg;
   `include "pyr_ren_down.svh"
   `include "pyr_ren_env.svh"
   `include "pyr_ren_test_base.svh"
-  `include "pyr_ren_tests.svh"
   `include "pyr_ren_test_directed.svh"
+  `include "pyr_ren_tests.svh"
   `include "pyr_ren_test_select.svh"
 endpackage

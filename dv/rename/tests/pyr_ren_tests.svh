@@ -123,3 +123,21 @@ class pyr_ren_test_reset_traffic extends pyr_ren_test_random;
     wait_cycles(part);
   endtask
 endclass
+
+// Directed recovery and flow tests
+`include "pyr_ren_test_throughput.svh"
+`include "pyr_ren_test_downstream_stall.svh"
+`include "pyr_ren_test_recover_bound.svh"
+`include "pyr_ren_test_flush_ckpt_edges.svh"
+`include "pyr_ren_test_flush_commit_rename.svh"
+`include "pyr_ren_test_flush_nested.svh"
+`include "pyr_ren_test_flush_all_threads.svh"
+
+// Directed renaming corner cases and protocol errors
+`include "pyr_ren_test_chain_one_reg.svh"
+`include "pyr_ren_test_dest_repeat.svh"
+`include "pyr_ren_test_src_own_dest.svh"
+`include "pyr_ren_test_free_empty_refill.svh"
+`include "pyr_ren_test_rob_wrap.svh"
+`include "pyr_ren_test_read_before_write.svh"
+`include "pyr_ren_test_protocol_errors.svh"
