@@ -28,6 +28,11 @@ faults=(
   "busy_lost edit pyr_sched cmpl 12 result_once = busy_reg[p*BUSY_BITS+:BUSY_BITS] & ~returned;|= {BUSY_BITS{1'b0}};"
   "kill_spread edit pyr_sched guard 12 guard_kill_apart (ar_entry_reg[p*ENTRY_BITS+:ENTRY_BITS] == ENTRY);|1'b1;"
   "wait_stuck edit pyr_sched_guard progress 60 progress_bound wait_reg[t*WAIT_BITS+:WAIT_BITS] + 1'b1;|wait_reg[t*WAIT_BITS+:WAIT_BITS];"
+  "release_lost edit pyr_ren_free ren_tags 9 tag_conserved {rec_push_valid, cmt_push_valid};|{rec_push_valid, {WIDTH{1'b0}}};"
+  "row_behind edit pyr_ren_free ren_tags 7 tag_taken {head_row_hot[ROWS-2:0], head_row_hot[ROWS-1]}|{head_row_hot[0], head_row_hot[ROWS-1:1]}"
+  "stage_held edit pyr_ren_log ren_tags 9 tag_push_free cmt_valid_reg <= cmt_valid_next;|cmt_valid_reg <= cmt_valid_next | cmt_valid_reg;"
+  "walk_doubled edit pyr_ren_log_grant ren_tags 9 tag_push_twice request[j] & one_ahead;|request[j] & none_ahead;"
+  "redo_slow edit pyr_ren_log_seq ren_recover 16 recover_late redo_head_reg + WIDTH_ID;|redo_head_reg + ONE_ID;"
 )
 
 copy_to=""
@@ -92,7 +97,7 @@ for fault in "${faults[@]}"; do
   dir=${copy_to:-$out/$name/rtl}
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp rtl/*.v rtl/*.vh rtl/pyr.f "$dir/"
+  cp rtl/*.v rtl/*.vh rtl/pyr.f rtl/pyr_rename.f "$dir/"
   if [ "$kind" = wrap ]; then
     wrap_unit "$dir" "$unit" "$change"
   elif ! edit_unit "$dir" "$unit" "$change"; then

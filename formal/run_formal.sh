@@ -1,20 +1,21 @@
 #!/usr/bin/env bash
-# SymbiYosys proofs at the proof build
+# SymbiYosys proofs at the proof builds
 
 set -u -o pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 
 out=build/formal
+out_ren=build/formal_ren
 rtl=rtl
-tasks="read write cmpl kill guard progress reach"
+tasks="read write cmpl kill guard progress reach ren_tags ren_recover ren_reach"
 expect=pass
 fault_depth=""
 task_timeout=900
 
 while [ $# -gt 0 ]; do
   case "$1" in
-    --out) out=$2; shift 2 ;;
+    --out) out=$2; out_ren=$2; shift 2 ;;
     --rtl) rtl=$2; shift 2 ;;
     --tasks) tasks=$2; shift 2 ;;
     --timeout) task_timeout=$2; shift 2 ;;
@@ -41,9 +42,10 @@ record() {
   fi
 }
 
-# Print the -G options of the proof build, one per line
+# Print the -G options of a proof build, one per line
 build_options() {
-  printf 'print:\n\t@printf "%%s\\n" "$(origin BUILD_proof)" $(BUILD_proof)\n' |
+  local build=$1
+  printf 'print:\n\t@printf "%%s\\n" "$(origin %s)" $(%s)\n' "$build" "$build" |
     make -s --no-print-directory -f builds.mk -f - print |
     { read -r origin; [ "$origin" != undefined ] || exit 1; cat; }
 }
@@ -74,18 +76,25 @@ for tool in yosys sby yosys-smtbmc yices-smt2 bitwuzla timeout; do
     record "tool $tool" fail "not found on PATH"
   fi
 done
-if [ ! -f "$rtl/pyr.f" ] && [ ! -f rtl/pyr.f ]; then
-  record "file list" fail "rtl/pyr.f missing"
-fi
+for list in pyr.f pyr_rename.f; do
+  if [ ! -f "rtl/$list" ]; then
+    record "file list" fail "rtl/$list missing"
+  fi
+done
 if [ $failed -ne 0 ]; then
   echo "$passed passed, $failed failed"
   exit 1
 fi
 
-# Read the proof build
-mkdir -p "$out"
-if ! options=$(build_options); then
+# Read the proof builds
+mkdir -p "$out" "$out_ren"
+if ! options=$(build_options BUILD_proof); then
   record "proof build" fail "BUILD_proof is not defined in builds.mk"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+if ! ren_options=$(build_options BUILD_ren_proof); then
+  record "proof build" fail "BUILD_ren_proof is not defined in builds.mk"
   echo "$passed passed, $failed failed"
   exit 1
 fi
@@ -116,13 +125,36 @@ rtl_abs=$(cd "$rtl" && pwd)
     plain_option "$option"
   done
 } > "$out/guard.f"
+
+# List the rename engine sources and its harness
+{
+  echo "+incdir+$rtl_abs"
+  grep -v '^+' rtl/pyr_rename.f | while read -r file; do
+    [ -n "$file" ] && echo "$rtl_abs/$(basename "$file")"
+  done
+  for file in ren_tags.sv ren_recover.sv ren_lemmas.sv ren_top.sv; do
+    echo "$root/formal/$file"
+  done
+  for option in $ren_options; do
+    plain_option "$option"
+  done
+} > "$out_ren/ren_files.f"
 echo "proof build: $(echo $options | tr '\n' ' ')"
+echo "rename proof build: $(echo $ren_options | tr '\n' ' ')"
 echo "sources: $rtl_abs"
 
-# Read a task's option from the SymbiYosys file
+# Name the SymbiYosys file of a task, without its extension
+task_file() {
+  case "$1" in
+    ren_*) echo rename ;;
+    *) echo pyr ;;
+  esac
+}
+
+# Read a task's option from its SymbiYosys file
 task_option() {
   local task=$1 name=$2
-  sed -n "s/^$task: $name  *//p" formal/pyr.sby | head -n 1
+  sed -n "s/^$task: $name  *//p" "formal/$(task_file "$task").sby" | head -n 1
 }
 
 # Describe how a task ended: the method, its depth and what it reached
@@ -146,7 +178,11 @@ task_method() {
       echo "bmc, depth $depth" ;;
     cover)
       covered=$(grep -c 'Reached cover statement' "$log")
-      total=$(grep -c 'cover property' formal/pyr_formal_top.sv)
+      if [ "$(task_file "$task")" = rename ]; then
+        total=$(grep -c 'cover property' formal/ren_top.sv)
+      else
+        total=$(grep -c 'cover property' formal/pyr_formal_top.sv)
+      fi
       echo "cover, depth $depth, $covered of $total reached" ;;
     *)
       echo "mode ${mode:-missing}" ;;
@@ -155,26 +191,36 @@ task_method() {
 
 # Run one task and judge it from the status SymbiYosys writes
 run_task() {
-  local task=$1 dir=$out/$1 start=$SECONDS status detail failing code elapsed
+  local task=$1 name start=$SECONDS status detail failing code elapsed dir
+  name=$(task_file "$task")
+  if [ "$name" = rename ]; then dir=$out_ren/$task; else dir=$out/$task; fi
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp formal/pyr.sby "$dir/pyr.sby"
+  cp "formal/$name.sby" "$dir/$name.sby"
 
   # Look for a fault with a bounded run from reset, without the helper
   # invariants, so that the property itself fails first. The guard task runs
   # with GUARD_KILLS at 1, which its facts do not depend on, so that a guard
-  # starts within a few cycles.
+  # starts within a few cycles. The rename tasks run on bmc3, which reaches
+  # their fault depths far sooner than the SMT engines.
   if [ -n "$fault_depth" ]; then
     sed -i -e "s/^$task: mode prove\$/$task: mode bmc/" -e "s/^$task: depth .*/$task: depth $fault_depth/" \
       -e "/^$task: read_slang/s/ -DPYR_FORMAL_LEMMAS//" \
-      -e "/^guard: read_slang/s/read_slang /read_slang -GGUARD_KILLS=1 /" "$dir/pyr.sby"
+      -e "/^guard: read_slang/s/read_slang /read_slang -GGUARD_KILLS=1 /" "$dir/$name.sby"
+    if [ "$name" = rename ]; then
+      sed -i -e "s/^$task: smtbmc .*/$task: abc bmc3/" "$dir/$name.sby"
+    fi
   fi
-  cp "$out/files.f" "$out/guard.f" "$dir/"
+  if [ "$name" = rename ]; then
+    cp "$out_ren/ren_files.f" "$dir/"
+  else
+    cp "$out/files.f" "$out/guard.f" "$dir/"
+  fi
   echo "start $task"
-  (cd "$dir" && TMPDIR=/tmp timeout "$task_timeout" sby -f pyr.sby "$task" > sby.log 2>&1)
+  (cd "$dir" && TMPDIR=/tmp timeout "$task_timeout" sby -f "$name.sby" "$task" > sby.log 2>&1)
   code=$?
   elapsed=$((SECONDS - start))
-  status=$(awk '{print $1}' "$dir/pyr_$task/status" 2>/dev/null)
+  status=$(awk '{print $1}' "$dir/${name}_$task/status" 2>/dev/null)
   failing=$(grep -o 'failed assertion [^ ]*' "$dir/sby.log" | sed 's/.*\.//' | sort -u | tr '\n' ' ')
   if [ $code -eq 124 ]; then
     status=TIMEOUT
