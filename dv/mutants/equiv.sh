@@ -8,16 +8,18 @@ mode=eqy
 jobs=$(nproc)
 top=""
 after=""
+out=build/mutants
 loose=()
 
 usage() {
-  echo "usage: dv/mutants/equiv.sh [-j JOBS] [--top MODULE] [--nomatch NAME]..." \
+  echo "usage: dv/mutants/equiv.sh [-j JOBS] [--out DIR] [--top MODULE] [--nomatch NAME]..." \
     "[--struct | --seq [--after INPUT]] ID BUILD" >&2
   exit 2
 }
 while [ $# -gt 0 ]; do
   case "$1" in
     -j) jobs=$2; shift 2 ;;
+    --out) out=$2; shift 2 ;;
     --top) top=$2; shift 2 ;;
     --nomatch) loose+=("$2"); shift 2 ;;
     --struct) mode=struct; shift ;;
@@ -30,8 +32,9 @@ done
 [ $# -eq 2 ] || usage
 id=$1
 build=$2
-gold=$root/build/mutants/base
-gate=$root/build/mutants/$id
+out=$(cd "$out" 2> /dev/null && pwd) || { echo "FAIL: no run folder $out"; exit 1; }
+gold=$out/base
+gate=$out/$id
 for tool in yosys eqy sby; do
   command -v "$tool" > /dev/null || { echo "FAIL: $tool not found"; exit 1; }
 done
@@ -39,9 +42,11 @@ done
 # Find the copies of the last run and the parameters of the build
 file=$(awk -F'\t' -v id="$id" '$1 == id {print $3}' dv/mutants/mutants.tsv)
 if [ -z "$file" ] || [ ! -s "$gate/mutant.diff" ] || [ ! -f "$gold/$file" ]; then
-  echo "FAIL: no mutated copy of $id, run dv/mutants/run.sh $id first"
+  echo "FAIL: no mutated copy of $id in $out, run dv/mutants/run.sh --out $out $id first"
   exit 1
 fi
+list=rtl/pyr.f
+grep -qx "$file" rtl/pyr_rename.f 2> /dev/null && list=rtl/pyr_rename.f
 grep -q "^BUILD_$build :=" builds.mk || { echo "FAIL: build $build not in builds.mk"; exit 1; }
 options=$(printf 'p:\n\t$(info $(BUILD_$(NAME)))\n\t@:\n' |
   make -s --no-print-directory -f builds.mk -f - p NAME="$build" | tr -d '\\')
@@ -52,7 +57,7 @@ rm -rf "$dir" && mkdir -p "$dir" && cd "$dir"
 # Print the Yosys commands that read one side, flattened and renamed
 read_side() {
   echo "read_slang --std 1364-2005 --unroll-limit=100000 -I$1/rtl" \
-    "$(grep -v '^+' "$1/rtl/pyr.f" | sed "s|^|$1/|" | tr '\n' ' ')--top $top $options"
+    "$(grep -v '^+' "$1/$list" | sed "s|^|$1/|" | tr '\n' ' ')--top $top $options"
   echo "prep -top $top"
   echo "memory_map"
   echo "opt_clean"

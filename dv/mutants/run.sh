@@ -21,6 +21,11 @@ for tool in git verilator make timeout cmp; do
   command -v "$tool" > /dev/null || { echo "FAIL: $tool not found"; exit 1; }
 done
 commit=$(git rev-parse HEAD)
+
+# Compile through ccache as CI does, unless OBJCACHE is set already
+if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+fi
 mkdir -p "$out" && out=$(cd "$out" && pwd)
 start=$SECONDS
 
@@ -50,23 +55,55 @@ for id in "${ids[@]}"; do
   if [ "${words[0]}" = unit ]; then
     grep -qx "${words[*]:1}" dv/tests/cases/unit_tests.list
   else
-    grep -qE "^${words[0]} +${words[1]} +${words[2]} +[0-9]+ *$" dv/tests/cases/tests.txt
+    grep -qE "^${words[0]} +${words[1]} +${words[2]} +[0-9]+( +\+[^ ]+)* *$" \
+      dv/tests/cases/tests.txt
   fi || { echo "FAIL: $id test ${test[$id]} is not listed"; exit 1; }
 done
 
+# Print the source list, top, checker folder and options of the testbench family of a
+# build, from the families table of dv/run_tests.sh, or nothing for a register file build
+family_of() {
+  local prefix rest
+  while read -r prefix rest; do
+    [ -n "$prefix" ] && [[ "$2" == "$prefix"* ]] && { echo "$rest"; return; }
+  done < <(sed -n "/<< 'TABLE'\$/,/^TABLE\$/p" "$1/dv/run_tests.sh" | sed '1d;$d')
+}
+
 # Build the top-level testbench, from the base objects of the build where they exist
 build_top() {
-  local tree=$1 build=$2 make_jobs=$3 base=$out/base/obj-$2 options
+  local tree=$1 build=$2 make_jobs=$3 base=$out/base/obj-$2 options list top checkers extra
+  local sources binds groups
   [ -x "$tree/sim-$build" ] && return
   grep -q "^BUILD_$build :=" "$tree/builds.mk" || return
   read -r -a options <<< "$(printf 'p:\n\t$(info $(BUILD_$(NAME)))\n\t@:\n' |
     make -s --no-print-directory -f "$tree/builds.mk" -f - p NAME="$build" | tr -d '\\')"
-  (cd "$tree" && verilator --cc --exe --main --timing --assert -j 1 --output-groups 8 -fno-dfg \
-    --timescale 1ns/1ps --x-initial unique --x-assign unique --top-module pyr_tb_top \
-    +1364-2005ext+v -Irtl -Idv/env -Idv/tests -Idv/checkers "${options[@]}" -f rtl/pyr.f \
-    dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/tb/pyr_tb_top.sv $(ls dv/*/*.vlt) \
-    $(ls dv/checkers/*.sv dv/coverage/*.sv | grep -v pyr_binds) dv/checkers/pyr_binds.sv \
-    --Mdir "gen-$build" -o "../sim-$build") || return
+  read -r list top checkers extra <<< "$(family_of "$tree" "$build")"
+
+  # Take the sources of the build's family, its bound checkers and the cover points kept
+  # beside its source list. The family keeps its own output groups, because the rename
+  # testbench's classes then compile in half the time and a mutant still changes only a
+  # model file.
+  groups=(--output-groups 8)
+  if [ -n "$list" ]; then
+    groups=()
+    binds=$(cd "$tree" && ls "$checkers"/*_binds.sv 2> /dev/null | head -n 1)
+    sources=(-f "$list" $(cd "$tree" && ls "$checkers"/*.vlt 2> /dev/null)
+      $(cd "$tree" && ls "$checkers"/*.sv 2> /dev/null | grep -vx "$binds") $binds
+      $(cd "$tree" && ls "${list%/*}"/coverage/*.vlt 2> /dev/null)
+      $(cd "$tree" && ls "${list%/*}"/coverage/*.sv 2> /dev/null)
+      "-I$checkers" $extra)
+  else
+    top=pyr_tb_top
+    sources=(-f rtl/pyr.f dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/tb/pyr_tb_top.sv
+      $(cd "$tree" && ls dv/*/*.vlt)
+      $(cd "$tree" && ls dv/checkers/*.sv dv/coverage/*.sv | grep -v pyr_binds)
+      dv/checkers/pyr_binds.sv)
+  fi
+
+  (cd "$tree" && verilator --cc --exe --main --timing --assert -j 1 -fno-dfg \
+    --timescale 1ns/1ps --x-initial unique --x-assign unique --top-module "$top" \
+    +1364-2005ext+v -Irtl -Idv/env -Idv/tests -Idv/checkers "${options[@]}" "${sources[@]}" \
+    "${groups[@]}" --Mdir "gen-$build" -o "../sim-$build") || return
 
   # Keep the base copy of every file that did not change, so that make skips it
   mkdir -p "$tree/obj-$build"
@@ -75,11 +112,11 @@ build_top() {
     cmp -s "$generated" "$tree/obj-$build/${generated##*/}" || cp "$generated" "$tree/obj-$build"
   done
   rm -rf "$tree/gen-$build"
-  make -C "$tree/obj-$build" -f Vpyr_tb_top.mk -j "$make_jobs" OPT_FAST=-O0 OPT_SLOW=-O0 \
+  make -C "$tree/obj-$build" -f "V$top.mk" -j "$make_jobs" OPT_FAST=-O0 OPT_SLOW=-O0 \
     OPT_GLOBAL=-O0
 }
 export out
-export -f build_top
+export -f build_top family_of
 
 # Same seed hash as dv/run_tests.sh
 seed_hash() {
@@ -93,7 +130,7 @@ seed_hash() {
 
 # Build and run one test in a tree, and print its verdict
 run_test() {
-  local tree=$1 make_jobs=$2 words log pass code cycles
+  local tree=$1 make_jobs=$2 words log pass code cycles plusargs
   read -r -a words <<< "$3"
   if [ "${words[0]}" = unit ]; then
     log=$tree/unit/logs/${words[1]}-${words[2]}-${words[3]}-${words[4]}.log
@@ -105,13 +142,13 @@ run_test() {
   else
     log=$tree/${words[0]}-${words[1]}-${words[2]}.log
     pass="^PASS ${words[*]}\$"
-    read -r _ _ _ cycles < <(grep -E "^${words[0]} +${words[1]} +${words[2]} " \
+    read -r _ _ _ cycles plusargs < <(grep -E "^${words[0]} +${words[1]} +${words[2]} " \
       "$tree/dv/tests/cases/tests.txt")
     timeout "$limit" bash -c 'build_top "$@"' build "$tree" "${words[1]}" "$make_jobs" \
       > "$tree/build.log" 2>&1
     [ -x "$tree/sim-${words[1]}" ] || { echo "no-kill build error"; return; }
     timeout "$limit" "$tree/sim-${words[1]}" +test="${words[0]}" +build="${words[1]}" \
-      +seed="${words[2]}" +cycles="$cycles" +verilator+rand+reset+2 \
+      +seed="${words[2]}" +cycles="$cycles" $plusargs +verilator+rand+reset+2 \
       +verilator+seed+"$(seed_hash "${words[2]}")" > "$log" 2>&1
     code=$?
   fi
