@@ -79,6 +79,16 @@ def list_files(path):
                 files.append(entry)
     if not files:
         fail(f"{path} names no file")
+
+    # Add the files they include, whose functions carry points too
+    for source in list(files):
+        with open(source) as handle:
+            for name in re.findall(r'^\s*`include\s+"([^"]+)"', handle.read(), re.M):
+                included = os.path.join(os.path.dirname(source), name)
+                if not os.path.isfile(included):
+                    fail(f"{source} includes {name}, which is not in {os.path.dirname(source)}")
+                if included not in files:
+                    files.append(included)
     return files
 
 
