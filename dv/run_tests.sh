@@ -100,13 +100,15 @@ int_ dv/integ/tb.f pyr_int_top dv/rename/checkers
 TABLE
 )
 
-# Models are verilated once per build and compiled at -Og, split into many
-# files so that the compile spreads over every job. On the default build -Og
-# compiles in 90% of the processor time of -O1 and runs as fast, while -O0
-# compiles in 60% of it but runs ten times slower.
+# Models are verilated once per build and compiled at -Og, split finely and
+# then grouped into eight files. Every file parses the model's root header (3
+# MB on the default build), and the grouping takes a third off that build's
+# processor time. On the default build -Og compiles in 90% of the processor
+# time of -O1 and runs as fast, while -O0 compiles in 60% of it but runs ten
+# times slower.
 verilator_options=(--cc --exe --main --timing --assert --timescale 1ns/1ps
   --x-initial unique --x-assign unique --top-module pyr_tb_top +1364-2005ext+v
-  --output-split 20000 -Irtl -Idv/env -Idv/tests -Idv/checkers)
+  --output-split 20000 --output-groups 8 -Irtl -Idv/env -Idv/tests -Idv/checkers)
 compile_options=(OPT_FAST=-Og OPT_SLOW=-O0 OPT_GLOBAL=-Og)
 coverage_options=(--coverage-line --coverage-user)
 
