@@ -1,11 +1,18 @@
 # Pyracantha-RF
 
-Pyracantha-RF is a 512-entry, 64-bit physical register file in 16 banks of four
-read and two write ports, together with the 8-wide, four-thread issue queue,
+Pyracantha-RF holds two IP blocks for the integer cluster of an 8-wide,
+four-thread SMT core on ASAP7 at 384 MHz. The register file block (`pyr_top`)
+is a 512-entry, 64-bit physical register file in 16 banks of four read and two
+write ports, together with the 8-wide, four-thread issue queue,
 wakeup-select, bank arbitration, repair, bypass and flush pipeline that lets it
-stand in for a 16-read, 8-write array. It targets ASAP7 at 384 MHz. The RTL is
-Verilog-2005 and the testbench is class-based SystemVerilog for Verilator
-5.052.
+stand in for a 16-read, 8-write array. The rename engine (`pyr_rename`) renames
+the micro-ops of up to eight threads onto physical tags with checkpoints and
+free-list recovery, and its output is the register file block's dispatch port.
+Each block has its own top, file list, builds, testbench and documents, and
+either can be used alone. The RTL is Verilog-2005 and the testbenches are
+class-based SystemVerilog for Verilator 5.052.
+
+## Register file
 
 This is release 1.0. Its RTL and constraints passed `make pnr` at commit
 81dcbb0, and its RTL and tests passed CI at commit f595050. Later commits
@@ -38,7 +45,7 @@ from those runs unless they name another commit.
                   issue ports v    results |      v completions
 ```
 
-## Features
+### Features
 
 - 64-entry queue shared by up to eight threads, with per-thread caps and a
   registered per-thread dispatch ready.
@@ -75,27 +82,93 @@ pipeline and units in [doc/architecture.rst](doc/architecture.rst), the design
 review in [doc/design_review.rst](doc/design_review.rst), and synthesis and
 layout in [syn/README.rst](syn/README.rst).
 
+## Rename engine
+
+The rename engine is new in this repository and is not yet part of a release.
+Every unit is in its final form, wired to its top and tested there, and its
+figures below name the make target and commit that measured them.
+
+```
+ rename group (W slots, one thread)                         dispatch (W slots)
+      |                                                            ^
+      v                                                            |
+ +-------------+   +--------------+   +--------------+   +--------------------+
+ | pyr_ren_dep |-->| pyr_ren_map  |-->| pyr_ren_out  |-->| output queue,      |
+ | dependences |   | maps, old    |   | ready stage  |   | three groups       |
+ +-------------+   | tags         |   +--------------+   +--------------------+
+      |            +--------------+      ^       |
+      v               ^      ^           |       v
+ +--------------+     |      |        +----------------+
+ | pyr_ren_free |-----+      |        | pyr_ren_ready  |<--- written tags
+ | free list    |<--+        |        | ready table    |
+ +--------------+   |        |        +----------------+
+                    |   +---------------+     +---------------+
+      commit ------>+---| pyr_ren_log   |<--->| pyr_ren_ckpt  |
+      flush ----------->| log, recovery |     | checkpoints   |
+                        +---------------+     +---------------+
+```
+
+### Features
+
+- Up to W micro-ops of one thread renamed per cycle, back to back from one
+  thread or from alternating threads, with dependences, old tags and repeated
+  destinations resolved inside the group.
+- A registered rename ready bit per thread that counts log room, free tags,
+  recovery and room in a three-group output queue, so a taken group is never
+  lost when the consumer stops.
+- Source ready bits that follow the written-tag lanes from the cycle after a
+  write, in the source-ready stage and in the output queue alike, as the
+  register file block's dispatch rule allows.
+- Per-thread checkpoints of the map, taken for groups that ask for one,
+  released in order as commit passes them and at a flush.
+- Per-thread flush by ROB id with restore from a checkpoint or the committed
+  map, a redo walk and a release walk, nested flushes, and recovery within
+  F + 2 + max(k, 1) cycles for k redo steps.
+- A free list in interleaved banks with W pops, W commit releases and 2W
+  recovery releases a cycle, and tag conservation checked in every cycle.
+- Parameters for 1 to 8 threads, 8 to 64 architectural registers, 128 to 512
+  physical registers, width 2 to 8, ROB ids of 4 to 9 bits, 1 to 16
+  checkpoints per thread and 1 to 17 written-tag lanes. An illegal combination
+  stops elaboration.
+
+The ports, timing and rules are in
+[doc/rename_interface.rst](doc/rename_interface.rst), the units and recovery
+timing in [doc/rename_architecture.rst](doc/rename_architecture.rst), the
+design review in [doc/rename_design_review.rst](doc/rename_design_review.rst),
+the testbench in [dv/rename/README.rst](dv/rename/README.rst), and its
+synthesis in [syn/README.rst](syn/README.rst).
+
 ## Using it
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every build of `builds.mk` and the proof build |
+| `make lint` | Verilator `-Wall` and slang on every build of `builds.mk` and the proof build of each block |
 | `make elab` | Yosys reads every build and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | unit and top-level tests (`dv/run_tests.sh`), ending with `N passed, N failed` |
-| `make coverage` | `make test` with line, branch and user coverage, then the coverage report |
-| `make mutants` | one-line RTL faults from `dv/mutants/mutants.tsv`, each against its own test |
-| `make formal` | SymbiYosys proofs at the proof build |
+| `make test` | unit and top-level tests of both blocks and the integrated test (`dv/run_tests.sh`), ending with `N passed, N failed` |
+| `make coverage` | `make test` with line, branch and user coverage, then the coverage report of each block |
+| `make mutants` | one-line RTL faults of both blocks from `dv/mutants/mutants.tsv`, each against its own test |
+| `make formal` | SymbiYosys proofs at the proof build of each block |
 | `make synth` | full default build through OpenROAD flow synthesis and slow-corner timing (outside CI) |
 | `make synth UNIT=pyr_sched` | one unit alone at full default parameters, timed against the unit budgets of `syn/unit.sdc` (outside CI) |
 | `make pnr` | reduced-size layout of the block through routing at both corners, with the gate-level checks (outside CI) |
 | `make pnr UNIT=pyr_arb_fill` | one unit laid out at full default parameters with the unit budgets of `syn/unit.sdc` (outside CI) |
+| `make synth BLOCK=rename` | the rename engine's full default build through synthesis and slow-corner timing against `syn/rename.sdc` (outside CI) |
+| `make synth UNIT=pyr_ren_map` | one rename unit alone, timed against the budgets of `syn/rename_unit.sdc` (outside CI) |
 
 The test command is `make test` (CI runs it as `make test COVERAGE=1`). The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
 (t1b4), two threads on 8 banks of 2R2W with a 4-wide issue (t2b8), six threads
 on 16 banks of 3R2W with long latencies (t6b16), eight threads on 32 banks of
 2R1W (t8b32), the default without bypass skip (noskip), and the default
 without read sharing and with a one-cycle multiply on its own port
-(noshare).
+(noshare). The rename engine's builds, named `ren_*`, are the default
+(ren_default), one thread at width 2 with 128 registers (ren_t1w2), eight
+threads of 16 registers at width 4 with 16 checkpoints (ren_t8a16), two
+threads of 64 registers at width 6 with one checkpoint and 9-bit ROB ids
+(ren_c1), and six threads of 12 registers at width 3 with 4-bit ROB ids and
+one written lane (ren_t6w3). The build int_default runs the integrated test,
+in which the rename engine's default build drives the register file block's
+default build. A test list line may end with plusargs for its run, and the
+runner picks the testbench from the build name (`ren_` and `int_`).
 
 ## Continuous integration
 
@@ -105,14 +178,14 @@ ccache), and it stops at once if Verilator 5.052, slang, Yosys, SymbiYosys or
 the solvers are not on PATH, because the Debian packages of those are other
 versions or do not exist. It needs nothing in `HOME`. The six stages then run
 side by side and share one pool of jobs, `nproc` by default
-(`bash .ci/run --jobs 2` limits it to two).
+(`bash .ci/run --jobs 2` limits it to two). Every stage covers both blocks.
 
 | Stage | Command | Summary line |
 | --- | --- | --- |
 | lint | `make lint` | `lint: all builds clean` |
 | elab | `make elab` | `elab: all builds clean` |
 | test | `make test COVERAGE=1` | `N passed, N failed` |
-| coverage | `make coverage-report`, after test | `coverage: PASS lines ..., branches ..., N of N cover points hit` |
+| coverage | `make coverage-report`, after test | `coverage: PASS register file (...), rename engine (...)` |
 | formal | `make formal` | `N passed, N failed` |
 | mutants | `make mutants` | `N killed, N survived, N not run` |
 
@@ -138,8 +211,16 @@ Unit tests are listed there as `unit UNIT BUILD TEST SEED REASON`.
 
 ## Coverage
 
-`make coverage` runs `make test COVERAGE=1` and then `make coverage-report`.
-Line, branch and user coverage are collected on the builds named in
+`make coverage` runs `make test COVERAGE=1` and then `make coverage-report`,
+which reports each block against its own file list, builds, cover module and
+exclusions, and fails when either report fails. The rename engine's report
+takes the builds of `REN_COVERAGE_BUILDS` (ren_default and ren_t1w2), its
+cover points in `dv/rename/coverage/pyr_ren_cover.sv` and its exclusions in
+`dv/rename/coverage/exclusions.tsv`, and it is written to
+`build/tests/ren-coverage-report/`. The rest of this section describes the
+register file's report, and the rename engine's works the same way.
+
+For the register file, line, branch and user coverage are collected on the builds named in
 `COVERAGE_BUILDS` of `builds.mk` (default and t1b4), and the other builds run
 without it. The report merges the data of those runs with
 `verilator_coverage`, sums each line and branch of `rtl/` over both builds, and
@@ -184,7 +265,7 @@ report, because `get_coverage()` returns 0 under Verilator 5.052.
 | `guard_entry`, `guard_exit` | the progress guard starts and ends |
 | `flush_with_kill` | a flush in the cycle of a kill in the flushed thread |
 
-## Measured results
+## Measured results of the register file
 
 Throughput is measured by the `throughput` and `throughput_random_dest` tests
 of `make test` on the default build, over 10,000 cycles after warm-up. The
@@ -314,13 +395,22 @@ port delays from a virtual clock of one latency (280 ps), while the clock tree
 is about 140 ps long at the fast corner. The port delays are now counted from
 a register clock pin of the block, which follows the tree at each corner.
 
-`make pnr UNIT=<module>` lays out one unit at default size. `pyr_arb_fill`
-passed at 0815abd (+306.3 ps setup, +25.1 ps hold at WC, +429.7 ps and
-+25.3 ps at BC, no DRC violation, no unrouted net). `pyr_repair` was laid out
-only at 0815abd, before its timing change (-730.3 ps setup at WC). No unit has
-been laid out with the present constraints, and `pyr_bank_ram` and `pyr_arb`
-have not been laid out. The flow, its constraints and reports are in
-[syn/README.rst](syn/README.rst).
+`make pnr UNIT=<module>` lays out one unit at default size. Two units were
+laid out with the present constraints at commit 060119d (the RTL of this
+release), and both passed with no DRC violation and no unrouted net.
+
+| Unit (`make pnr UNIT=`) | Cells after routing | Cell area in core | Setup, hold at WC | Setup, hold at BC |
+| --- | --- | --- | --- | --- |
+| `pyr_bank_ram` | 21,328 | 2,751.3 um2 in 7,752.3 um2 | +18.1 ps, +35.8 ps | +295.4 ps, +14.5 ps |
+| `pyr_arb_fill` | 875 | 140.3 um2 in 380.0 um2 | +318.4 ps, +50.1 ps | +460.6 ps, +43.2 ps |
+
+One bank takes 2,751.3 um2 of cells, so the sixteen banks of the default
+build take 44,021 um2 before their wiring is counted. The bank's WC setup
+slack after routing (+18.1 ps) is much lower than the +278.0 ps of its unit
+synthesis before placement, and the cause has not been traced. `pyr_repair`
+was laid out only at 0815abd, before its timing change (-730.3 ps setup at
+WC), and `pyr_arb` has not been laid out. The flow, its constraints and
+reports are in [syn/README.rst](syn/README.rst).
 
 ### Formal proofs
 
@@ -353,9 +443,96 @@ read port, and the `load_write_kill` test for the cover point of a load
 killed for its write slot. The outcome of each row is in
 `dv/mutants/results.tsv`.
 
+## Measured results of the rename engine
+
+Each figure below names the make target that measured it and the commit of the
+RTL it was measured on. The CI run that lands this engine is reported under
+Tests of the register file above, which covers both blocks.
+
+### Throughput and recovery
+
+`make test` runs the `throughput` test on ren_default and ren_t1w2, with the
+consumer always ready and commits keeping pace, first one thread back to back
+and then threads in turn. It asserts at least 0.99 W renamed and shown per
+cycle over 1,000 cycles after warm-up, and it measured 8.000 on ren_default
+and 2.000 on ren_t1w2 in both patterns. `recover_bound`, `flush_ckpt_edges`,
+`flush_nested` and `flush_all_threads` assert the recovery bound of the
+interface (the ready bit low in F + 1 and high again by F + 2 + max(k, 1)),
+and every recovery in them met it with no cycle to spare. The bound
+recovery checker asserts the same bound in every rename test.
+
+### Tests
+
+The rename engine has 37 top-level tests on its five builds (random, flush,
+reset, and directed tests of every corner case of its architecture and every
+finding of its design review), and one integrated test (`integration` on
+int_default) in which its default build drives the register file block's
+default build from reset for 20,000 cycles. In that test the engine's
+written-tag lanes are the register file's 17 write lanes, every operand value
+is checked against a value model of program order, both blocks' bound
+checkers run, and every thread wraps its ROB ids and fills its window of 127
+micro-ops several times. The reference model checks every shown micro-op's ROB
+id, source tags, source ready bits and destination tag, and the bound checkers
+check tag conservation, every pop and push of the free list, the recovery
+bound and the environment's rules in every cycle.
+
+### Coverage
+
+`make coverage` (ren_default and ren_t1w2, at commit e0e0dde) counted 198
+lines and 100 branches of the engine's RTL and hit all lines, 99 branches
+(99.0%) and all 13 cover points. The missed branch is the clamp of
+`pyr_ren_free` for a group that asks for more tags than the free list holds,
+which the ready rule never lets happen.
+
+### Formal proofs
+
+`make formal` runs three tasks of `formal/rename.sby` at the proof build (2
+threads, 8 architectural registers, 32 physical registers, width 2, 2
+checkpoints, ROB ids of 4 bits). The recovery bound (`recover_start`,
+`recover_late`) is proved for all time by k-induction, closing at depth 3.
+Tag conservation, no pop of a live tag and no double release (`tag_conserved`,
+`tag_taken`, `tag_push_free`, `tag_push_twice`) are proved to depth 9 only,
+and the cover task reaches all seven of its events. Five planted bugs
+(`formal/run_faults.sh`) each fail their task. The tasks, depths and gaps are
+in [formal/README.rst](formal/README.rst).
+
+### Mutants
+
+`make mutants` runs 30 rows drawn across the engine's units from commit
+4a0bcd1 (m45 to m74, and m75 drawn at 8d9eae1 in place of m61, which does
+not build). These are deliberate test bugs, applied to copies only. Of the 30
+live rows, 29 are killed, and m52 (the reset value of the output stage's watch
+bits) is shown equivalent from reset on every rename build by a SymbiYosys
+miter. None is waived. The rows took 638 processor seconds with an empty
+compiler cache.
+
+### Synthesis
+
+`make synth BLOCK=rename` of the full default build at commit 1814c50 gives
+278,761 cells and a worst setup slack of +32.1 ps at the slow corner before
+placement, against the aim of 260 ps. Its worst path runs from a release walk
+register of `pyr_ren_log` through the urgency compare, the lane grant and the
+walk read into the push compaction of `pyr_ren_free`. Unit runs
+(`make synth UNIT=...`) against the budgets of `syn/rename_unit.sdc` give the
+figures below.
+
+| Unit | Cells | Slack | Worst path |
+| --- | --- | --- | --- |
+| `pyr_ren_dep` | 1,169 | -69.8 ps | `s_ren_valid` through the slot prefix to `dest_use` |
+| `pyr_ren_free` | 33,604 | +31.9 ps | `rec_push_valid` through the push count to `free_room_next` |
+| `pyr_ren_map` | 42,064 | -24.5 ps | `new_tag` through the tag select to `old_tag` |
+| `pyr_ren_ckpt` | 42,867 | +292.6 ps | restore registers to their ports |
+| `pyr_ren_ready` | 38,461 | -310.4 ps | `s_wr_valid` through the written decode and the table lookup to `stage_src1_written` |
+| `pyr_ren_out` | 6,992 | +107.6 ps | `m_disp_ready` through the head thread select to `m_disp_valid` |
+| `pyr_ren_log` | 127,808 | -157.7 ps | `s_ren_thread` through the tail select to `ren_rob` |
+
+The engine has not been laid out.
+
 ## Known issues
 
 Each line is a missed target, an open fault or a weakness, with its reason.
+
+### Register file
 
 - Full-size timing meets the clock (`make synth`, +141.9 ps before
   placement) but not the aim of a 10% margin (260 ps). The unit runs, which
@@ -366,8 +543,9 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   dispatch slots. The full block has not been placed and routed at full size.
 - The block is laid out at a reduced size only (Layout above), because the
   full build is over 800,000 cells. The full build is synthesized and timed
-  before placement. `pyr_bank_ram` and `pyr_arb` have not been laid out at
-  default size, and no unit layout has run with the present constraints.
+  before placement. Of the units, `pyr_bank_ram` and `pyr_arb_fill` have been
+  laid out at default size with the present constraints, `pyr_repair` only
+  with earlier ones, and `pyr_arb` not at all.
 - The formal proofs hold at the proof build only, and they check control,
   never data values. No planted bug makes `cmpl_issued` or `cmpl_distinct`
   fail on its own, `write_tag_once` cannot fail first at the proof build, and
@@ -419,3 +597,46 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 - The `test` and `coverage` recipes of the Makefile start with `+` so that
   they share the jobs of the calling make, so `make -n test` runs the tests
   instead of printing them.
+
+### Rename engine
+
+- Full-size timing meets the clock (`make synth BLOCK=rename`, +32.1 ps before
+  placement) but not the aim of a 10% margin (260 ps). The unit runs miss the
+  budgets of `syn/rename_unit.sdc` in `pyr_ren_ready` (-310.4 ps, the
+  written-lane decode and table lookup of the source-ready stage),
+  `pyr_ren_log` (-157.7 ps on the tail select, -85.8 ps on the flush window
+  compare into `ren_keep`, -59.8 ps on the release walk into the push lanes),
+  `pyr_ren_dep` (-69.8 ps) and `pyr_ren_map` (-24.5 ps). These are the first
+  runs, and no path has been restructured yet.
+- `syn/rename.sdc` takes `m_disp_ready` at 0.20 of the period, but the register
+  file block's constraints promise its `s_disp_ready` only by 0.40, and the
+  path from `m_disp_ready` through `m_disp_valid` to the register file's
+  `s_disp_valid` (due at 0.30) cannot meet both. The two blocks have not been
+  synthesized together.
+- The engine has not been laid out. Its full build is 278,761 cells, and no
+  reduced size has been chosen.
+- The formal tag properties (`tag_conserved`, `tag_taken`, `tag_push_free`,
+  `tag_push_twice`) are proved to depth 9 only, which reaches the first
+  release-walk and commit pushes but no wrap of the free list or the ROB ids.
+  Closing them by induction needs invariants that tie the log's old tags, the
+  maps and the checkpoints to the committed map, which are not written.
+  `recover_late` takes k from the restore point the engine chose, so a
+  checkpoint search that picked too old a point would not fail it, and the
+  recovery checker of the simulation does the same. Both excuse the cycles in
+  which the engine's own `free_room_next` or `out_room_next` is low.
+- The protocol checker's `flush_unshown` rule (a flush naming a micro-op still
+  inside the engine) was seen to fire only on a scratch environment, and no
+  test of the list breaks it. No test breaks the rule of a commit of a
+  micro-op not yet shown, after which the interface leaves the ready bits of
+  queued groups unspecified.
+- The ports cannot show old tags or the cycle of a release. The tests check old
+  tags through the tags the engine gives out again and the tag checker, and
+  `free_empty_refill` arranges commit and walk releases for one cycle without
+  seeing at the ports that they met.
+- The reference model and the directed tests leave the release of a
+  checkpoint open for two cycles after its first micro-op commits, because the
+  interface does not give that cycle, so a late release is not caught.
+- The integrated test runs one seed on one build, with one reset at the start,
+  and breaks neither block's rules.
+- `perf_ckpt_miss` and the other `perf_` outputs show their power-up values in
+  the first cycle of reset, which the interface allows.
