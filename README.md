@@ -209,6 +209,27 @@ time, which you should set on a machine short of memory. A test listed in `dv/te
 counted as known and does not fail the run, and one that passes prints a note.
 Unit tests are listed there as `unit UNIT BUILD TEST SEED REASON`.
 
+A clean-clone `bash .ci/run` at commit 07fd3f8, the first with the rename
+engine, with an empty HOME and all 8 jobs on an 8-core machine that a
+synthesis run and the tests of another branch shared, passed every stage in
+1,595 s (26.6 minutes) and 7,841 processor seconds. Later commits change
+documents and the flow scripts only. On a 2-core machine the run would take at
+least the processor seconds over two, about 65 minutes. That is an estimate
+and has not been measured.
+
+| Stage | Seconds | Processor seconds | Result |
+| --- | --- | --- | --- |
+| lint | 564 | 499 | every build of both blocks clean |
+| elab | 421 | 326 | every build of both blocks clean |
+| test | 1,534 | 4,504 | `151 passed, 0 failed` (113 of the register file as in its release, 37 of the rename engine and the integrated test) |
+| coverage | 5 | 4 | register file lines 98.9%, branches 98.5%, 51 of 51 cover points, rename engine lines 98.5%, branches 97.1%, 13 of 13 cover points |
+| formal | 1,195 | 705 | `10 passed, 0 failed` (7 of the register file, 3 of the rename engine) |
+| mutants | 1,595 | 1,803 | 56 killed, 0 survived, 3 equivalent, 1 waived (30 live rows of each block) |
+
+The register file's models are now grouped into eight C++ files each, which
+took the compile of the default build with coverage from 786 to 543
+processor seconds in this run.
+
 ## Coverage
 
 `make coverage` runs `make test COVERAGE=1` and then `make coverage-report`,
@@ -446,8 +467,8 @@ killed for its write slot. The outcome of each row is in
 ## Measured results of the rename engine
 
 Each figure below names the make target that measured it and the commit of the
-RTL it was measured on. The CI run that lands this engine is reported under
-Tests of the register file above, which covers both blocks.
+RTL it was measured on. The CI run that adds this engine is reported under
+Continuous integration above.
 
 ### Throughput and recovery
 
@@ -478,11 +499,13 @@ bound and the environment's rules in every cycle.
 
 ### Coverage
 
-`make coverage` (ren_default and ren_t1w2, at commit e0e0dde) counted 198
-lines and 100 branches of the engine's RTL and hit all lines, 99 branches
-(99.0%) and all 13 cover points. The missed branch is the clamp of
-`pyr_ren_free` for a group that asks for more tags than the free list holds,
-which the ready rule never lets happen.
+In the CI run at 07fd3f8, the coverage report of the engine counted 201
+lines and 102 branches over 18 ren_default and 4 ren_t1w2 runs and hit 198
+lines (98.5%), 99 branches (97.1%) and all 13 cover points. The misses are the
+width function of `rtl/pyr_ren_defs.vh`, which runs only at elaboration and
+has no exclusion yet, and the clamp of `pyr_ren_free` for a group that asks
+for more tags than the free list holds, which the ready rule never lets
+happen.
 
 ### Formal proofs
 
