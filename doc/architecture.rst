@@ -236,6 +236,10 @@ Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
       * - ``rd_conflict_read``, ``rd_conflict_write``
         - W
         - killed in arbitration for a read port or a write slot
+      * - ``rd_conflict_any``
+        - 1
+        - the OR of both conflict vectors, registered for the following-group
+          kill
       * - ``rd_bank_read_en``, ``rd_bank_read_row``
         - BANK_PORTS, BANK_PORTS*ROW_BITS
         - bank read ports used this cycle and their rows

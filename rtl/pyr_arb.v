@@ -85,6 +85,7 @@ module pyr_arb #(
     output wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] rd_spec_self,
     output wire [ISSUE_WIDTH-1:0] rd_conflict_read,
     output wire [ISSUE_WIDTH-1:0] rd_conflict_write,
+    output wire rd_conflict_any,
     output wire [BANKS*READ_PORTS-1:0] rd_bank_read_en,
     output wire [BANKS*READ_PORTS*$clog2(PREGS/BANKS)-1:0] rd_bank_read_row,
     output wire [2*ISSUE_WIDTH-1:0] rd_slot_read,
@@ -152,6 +153,7 @@ module pyr_arb #(
   reg [ISSUE_WIDTH-1:0] rd_conflict_read_next;
   reg [ISSUE_WIDTH-1:0] rd_conflict_write_reg;
   reg [ISSUE_WIDTH-1:0] rd_conflict_write_next;
+  reg rd_conflict_any_reg;
   reg [BANK_PORTS-1:0] rd_bank_read_en_reg;
   reg [BANK_PORTS-1:0] rd_bank_read_en_next;
   reg [BANK_PORTS*ROW_BITS-1:0] rd_bank_read_row_reg;
@@ -422,6 +424,10 @@ module pyr_arb #(
     end
   end
 
+  // Register the OR of the conflict bits, so that the following-group kill
+  // in pyr_repair starts at a flop rather than behind a reduction
+  wire rd_conflict_any_next = |{rd_conflict_read_next, rd_conflict_write_next};
+
   // Control registers
   always @(posedge clk) begin
     if (rst) begin
@@ -436,6 +442,7 @@ module pyr_arb #(
       rd_spec_self_reg <= {SPEC_WIDTH{1'b0}};
       rd_conflict_read_reg <= {ISSUE_WIDTH{1'b0}};
       rd_conflict_write_reg <= {ISSUE_WIDTH{1'b0}};
+      rd_conflict_any_reg <= 1'b0;
       rd_bank_read_en_reg <= {BANK_PORTS{1'b0}};
       rd_slot_read_reg <= {OPERANDS{1'b0}};
       beat_read_reg <= {ISSUE_WIDTH{1'b0}};
@@ -452,6 +459,7 @@ module pyr_arb #(
       rd_spec_self_reg <= rd_spec_self_next;
       rd_conflict_read_reg <= rd_conflict_read_next;
       rd_conflict_write_reg <= rd_conflict_write_next;
+      rd_conflict_any_reg <= rd_conflict_any_next;
       rd_bank_read_en_reg <= rd_bank_read_en_next;
       rd_slot_read_reg <= rd_slot_read_next;
       beat_read_reg <= beat_read_next;
@@ -492,6 +500,7 @@ module pyr_arb #(
   assign rd_spec_self = rd_spec_self_reg;
   assign rd_conflict_read = rd_conflict_read_reg;
   assign rd_conflict_write = rd_conflict_write_reg;
+  assign rd_conflict_any = rd_conflict_any_reg;
   assign rd_bank_read_en = rd_bank_read_en_reg;
   assign rd_bank_read_row = rd_bank_read_row_reg;
   assign rd_slot_read = rd_slot_read_reg;

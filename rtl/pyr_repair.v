@@ -46,6 +46,7 @@ module pyr_repair #(
     input wire [ISSUE_WIDTH*4*pyr_load_ports(PORT_CLASSES)-1:0] rd_spec_self,
     input wire [ISSUE_WIDTH-1:0] rd_conflict_read,
     input wire [ISSUE_WIDTH-1:0] rd_conflict_write,
+    input wire rd_conflict_any,
 
     // Load resolution
     input wire [pyr_load_ports(PORT_CLASSES)-1:0] s_ldres_valid,
@@ -227,13 +228,13 @@ module pyr_repair #(
   // Kills and passes ignore the flush of their own cycle, to keep the top-level
   // inputs off the paths into select. Every unit that takes them also takes
   // the flush, and the flush wins.
-  reg [SPEC_BITS-1:0] spec_hit_reg;
-  reg [SPEC_BITS-1:0] spec_miss_reg;
+  reg  [  SPEC_BITS-1:0] spec_hit_reg;
+  reg  [  SPEC_BITS-1:0] spec_miss_reg;
 
-  // Conflict bits are only ever set for micro-ops in the read stage. They
-  // arrive late, so the following group is found in one flat reduction.
+  // Conflict bits are only ever set for micro-ops in the read stage. The
+  // following group is killed from their OR as registered in pyr_arb, because
+  // a reduction over every port here misses the withdrawal budget.
   wire [ISSUE_WIDTH-1:0] rd_conflict = rd_conflict_read | rd_conflict_write;
-  wire any_conflict = |{rd_conflict_read, rd_conflict_write};
   wire [ISSUE_WIDTH-1:0] rd_miss;
   wire [ISSUE_WIDTH-1:0] ar_miss;
 
@@ -249,7 +250,7 @@ module pyr_repair #(
   // scheduler's registered copy of that flush) is also marked killed, so that
   // it takes no part in arbitration. Its broadcasts are not withdrawn here,
   // because every micro-op they woke is removed by the same flush.
-  wire [ISSUE_WIDTH-1:0] ar_hit = {ISSUE_WIDTH{any_conflict}} | ar_miss;
+  wire [ISSUE_WIDTH-1:0] ar_hit = {ISSUE_WIDTH{rd_conflict_any}} | ar_miss;
   wire [ISSUE_WIDTH-1:0] ar_repair = ar_valid & ar_hit;
   wire [ISSUE_WIDTH-1:0] ar_writer = ar_valid & ar_dest_valid;
 
@@ -402,9 +403,9 @@ module pyr_repair #(
   wire [ISSUE_WIDTH-1:0] ar_killed = ar_kill & ~ar_flush;
   wire [ISSUE_WIDTH-1:0] kill_read = rd_killed & rd_conflict_read;
   wire [ISSUE_WIDTH-1:0] kill_write = rd_killed & ~rd_conflict_read & rd_conflict_write;
-  wire [ISSUE_WIDTH-1:0] kill_group = ar_killed & {ISSUE_WIDTH{any_conflict}};
+  wire [ISSUE_WIDTH-1:0] kill_group = ar_killed & {ISSUE_WIDTH{rd_conflict_any}};
   wire [ISSUE_WIDTH-1:0] kill_miss_read = rd_killed & ~rd_conflict;
-  wire [ISSUE_WIDTH-1:0] kill_miss_arb = ar_killed & ~{ISSUE_WIDTH{any_conflict}};
+  wire [ISSUE_WIDTH-1:0] kill_miss_arb = ar_killed & ~{ISSUE_WIDTH{rd_conflict_any}};
 
   reg [COUNT_BITS-1:0] perf_kill_read_reg;
   reg [COUNT_BITS-1:0] perf_kill_write_reg;

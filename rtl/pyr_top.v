@@ -257,6 +257,7 @@ module pyr_top #(
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] rd_spec_self;
   wire [ISSUE_WIDTH-1:0] rd_conflict_read;
   wire [ISSUE_WIDTH-1:0] rd_conflict_write;
+  wire rd_conflict_any;
   wire [BANK_PORTS-1:0] rd_bank_read_en;
   wire [BANK_PORTS*ROW_BITS-1:0] rd_bank_read_row;
   wire [OPERANDS-1:0] rd_slot_read;
@@ -535,6 +536,7 @@ module pyr_top #(
       .rd_spec_self(rd_spec_self),
       .rd_conflict_read(rd_conflict_read),
       .rd_conflict_write(rd_conflict_write),
+      .rd_conflict_any(rd_conflict_any),
       .rd_bank_read_en(rd_bank_read_en),
       .rd_bank_read_row(rd_bank_read_row),
       .rd_slot_read(rd_slot_read),
@@ -589,6 +591,7 @@ module pyr_top #(
       .rd_spec_self(rd_spec_self),
       .rd_conflict_read(rd_conflict_read),
       .rd_conflict_write(rd_conflict_write),
+      .rd_conflict_any(rd_conflict_any),
       .s_ldres_valid(s_ldres_valid),
       .s_ldres_hit(s_ldres_hit),
       .s_flush_valid(s_flush_valid),

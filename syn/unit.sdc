@@ -31,7 +31,7 @@ crossing 0.15 {ar_src0_valid ar_src0_tag ar_src1_valid ar_src1_tag ar_dest_valid
 crossing 0.15 {ar_spec ar_spec_self}
 crossing 0.15 {rd_valid rd_last rd_entry rd_thread rd_rob rd_opcode rd_class rd_two_beat rd_hold}
 crossing 0.15 {rd_src0_valid rd_src0_tag rd_src1_valid rd_src1_tag rd_dest_valid rd_dest_tag}
-crossing 0.15 {rd_spec rd_spec_self rd_conflict_read rd_conflict_write}
+crossing 0.15 {rd_spec rd_spec_self rd_conflict_read rd_conflict_write rd_conflict_any}
 crossing 0.15 {rd_bank_read_en rd_bank_read_row rd_slot_read rd_slot_port}
 
 # Repair to the wakeup-select loop

@@ -37,7 +37,12 @@ module pyr_bank_read_chk #(
     input wire [BANKS*READ_PORTS-1:0] rd_bank_read_en,
     input wire [BANKS*READ_PORTS*$clog2(PREGS/BANKS)-1:0] rd_bank_read_row,
     input wire [2*ISSUE_WIDTH-1:0] rd_slot_read,
-    input wire [2*ISSUE_WIDTH*$clog2(BANKS*READ_PORTS)-1:0] rd_slot_port
+    input wire [2*ISSUE_WIDTH*$clog2(BANKS*READ_PORTS)-1:0] rd_slot_port,
+
+    // Conflicts
+    input wire [ISSUE_WIDTH-1:0] rd_conflict_read,
+    input wire [ISSUE_WIDTH-1:0] rd_conflict_write,
+    input wire rd_conflict_any
 );
 
   `include "pyr_defs.vh"
@@ -112,5 +117,8 @@ module pyr_bank_read_chk #(
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     `PYR_ASSERT(read_bank_limit, 1'b1, bank_ports[b] <= READ_PORTS)
   end
+
+  // Check the registered conflict summary
+  `PYR_ASSERT(read_conflict_any, 1'b1, rd_conflict_any == |{rd_conflict_read, rd_conflict_write})
 
 endmodule

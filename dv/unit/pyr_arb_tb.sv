@@ -110,6 +110,7 @@ interface pyr_arb_if #(
   logic [W*SPEC_BITS-1:0] rd_spec_self;
   logic [W-1:0] rd_conflict_read;
   logic [W-1:0] rd_conflict_write;
+  logic rd_conflict_any;
   logic [BANK_PORTS-1:0] rd_bank_read_en;
   logic [BANK_PORTS*ROW_BITS-1:0] rd_bank_read_row;
   logic [OPERANDS-1:0] rd_slot_read;
@@ -236,6 +237,7 @@ module pyr_arb_tb #(
       .rd_spec_self(bus.rd_spec_self),
       .rd_conflict_read(bus.rd_conflict_read),
       .rd_conflict_write(bus.rd_conflict_write),
+      .rd_conflict_any(bus.rd_conflict_any),
       .rd_bank_read_en(bus.rd_bank_read_en),
       .rd_bank_read_row(bus.rd_bank_read_row),
       .rd_slot_read(bus.rd_slot_read),
@@ -280,7 +282,10 @@ module pyr_arb_tb #(
       .rd_bank_read_en(bus.rd_bank_read_en),
       .rd_bank_read_row(bus.rd_bank_read_row),
       .rd_slot_read(bus.rd_slot_read),
-      .rd_slot_port(bus.rd_slot_port)
+      .rd_slot_port(bus.rd_slot_port),
+      .rd_conflict_read(bus.rd_conflict_read),
+      .rd_conflict_write(bus.rd_conflict_write),
+      .rd_conflict_any(bus.rd_conflict_any)
   );
 
   initial begin
