@@ -35,15 +35,42 @@ module pyr_flush #(
   localparam ROB_INDEX_BITS = ROB_BITS - 1;
   localparam ROB_WRAP = ROB_BITS - 1;
 
+  // Order two ROB indices as {above, below}
+  //
+  // The compare is built as a tree of bit groups, because a relational
+  // operator maps to a ripple carry chain, the longest part of every flush
+  // path. The upper group of each pair decides unless it is equal.
+  function [1:0] index_order;
+    input [ROB_INDEX_BITS-1:0] left;
+    input [ROB_INDEX_BITS-1:0] right;
+    reg [ROB_INDEX_BITS-1:0] above;
+    reg [ROB_INDEX_BITS-1:0] below;
+    reg [ROB_INDEX_BITS-1:0] equal;
+    integer span;
+    integer k;
+    begin
+      above = left & ~right;
+      below = ~left & right;
+      equal = ~(left ^ right);
+      for (span = 1; span < ROB_INDEX_BITS; span = span * 2) begin
+        for (k = 0; k + span < ROB_INDEX_BITS; k = k + 2 * span) begin
+          above[k] = above[k+span] | (equal[k+span] & above[k]);
+          below[k] = below[k+span] | (equal[k+span] & below[k]);
+          equal[k] = equal[k+span] & equal[k];
+        end
+      end
+      index_order = {above[0], below[0]};
+    end
+  endfunction
+
   genvar i;
   generate
     for (i = 0; i < ITEMS; i = i + 1) begin : g_item
       wire [ROB_BITS-1:0] rob = item_rob[i*ROB_BITS+:ROB_BITS];
       wire same_thread = (item_thread[i*THREAD_BITS+:THREAD_BITS] == flush_thread);
       wire same_wrap = (rob[ROB_WRAP] == flush_rob[ROB_WRAP]);
-      wire index_above = (rob[ROB_INDEX_BITS-1:0] > flush_rob[ROB_INDEX_BITS-1:0]);
-      wire index_below = (rob[ROB_INDEX_BITS-1:0] < flush_rob[ROB_INDEX_BITS-1:0]);
-      wire younger = same_wrap ? index_above : index_below;
+      wire [1:0] order = index_order(rob[ROB_INDEX_BITS-1:0], flush_rob[ROB_INDEX_BITS-1:0]);
+      wire younger = same_wrap ? order[1] : order[0];
 
       assign item_flush[i] = flush_valid & same_thread & younger;
     end
