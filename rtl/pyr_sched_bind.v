@@ -43,10 +43,8 @@ module pyr_sched_bind #(
   `include "pyr_defs.vh"
 
   localparam MIXED_PORTS = pyr_mixed_ports(ISSUE_WIDTH);
-  localparam SORT_BITS = (ISSUE_WIDTH > 1) ? $clog2(ISSUE_WIDTH) : 1;
-  localparam SORT_WIDTH = 1 << SORT_BITS;
+  localparam SUM_LEVELS = $clog2(ISSUE_WIDTH) + 1;
   localparam DIFF_BITS = OCCUPANCY_BITS + 2;
-  localparam SUM_LEVELS = SORT_BITS + 1;
 
   // Convolve two one-hot counts, dropping sums of W and more
   function [ISSUE_WIDTH-1:0] add_onehot;
@@ -66,52 +64,35 @@ module pyr_sched_bind #(
 
   // Count the set bits of a slot vector as a one-hot value
   //
-  // A bitonic network of AND and OR gates sorts the bits, which gives the
-  // count as a thermometer code in log-squared depth.
+  // The counts of single bits are convolved in a tree. Only lower slots are
+  // counted, so the sum stays below W.
   function [ISSUE_WIDTH-1:0] count_onehot;
     input [ISSUE_WIDTH-1:0] bits;
-    reg [SORT_WIDTH-1:0] sorted;
-    reg low;
-    reg high;
-    integer size;
-    integer stride;
+    reg [ISSUE_WIDTH*ISSUE_WIDTH-1:0] part;
+    integer span;
     integer i;
-    integer value;
     begin
-      sorted = {SORT_WIDTH{1'b0}};
-      sorted[ISSUE_WIDTH-1:0] = bits;
-      for (size = 2; size <= SORT_WIDTH; size = size * 2) begin
-        for (stride = size / 2; stride > 0; stride = stride / 2) begin
-          for (i = 0; i < SORT_WIDTH; i = i + 1) begin
-            if ((i & stride) == 0) begin
-              low  = sorted[i] & sorted[i+stride];
-              high = sorted[i] | sorted[i+stride];
-              if ((i & size) == 0) begin
-                sorted[i] = low;
-                sorted[i+stride] = high;
-              end else begin
-                sorted[i] = high;
-                sorted[i+stride] = low;
-              end
-            end
-          end
+      part = {ISSUE_WIDTH * ISSUE_WIDTH{1'b0}};
+      for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin
+        part[i*ISSUE_WIDTH]   = ~bits[i];
+        part[i*ISSUE_WIDTH+1] = bits[i];
+      end
+      for (span = 1; span < ISSUE_WIDTH; span = span * 2) begin
+        for (i = 0; i + span < ISSUE_WIDTH; i = i + 2 * span) begin
+          part[i*ISSUE_WIDTH+:ISSUE_WIDTH] =
+              add_onehot(part[i*ISSUE_WIDTH+:ISSUE_WIDTH], part[(i+span)*ISSUE_WIDTH+:ISSUE_WIDTH]);
         end
       end
-      for (value = 0; value < ISSUE_WIDTH; value = value + 1) begin
-        count_onehot[value] = ((value == 0) ? 1'b1 : sorted[SORT_WIDTH-value])
-            & ~sorted[SORT_WIDTH-1-value];
-      end
+      count_onehot = part[ISSUE_WIDTH-1:0];
     end
   endfunction
 
   // Drop slots that this cycle's flush removes
   wire [ISSUE_WIDTH-1:0] slot_flush;
 
-  // The top slot is lower than no other slot, so its live and removed bits
-  // go unused
+  // The top slot is lower than no other slot, so its live bit goes unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ISSUE_WIDTH-1:0] slot_live = s_disp_valid & ~slot_flush;
-  wire [ISSUE_WIDTH-1:0] removed = s_disp_valid & slot_flush;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pyr_flush #(
@@ -268,37 +249,23 @@ module pyr_sched_bind #(
 
       // Rank each slot among the live lower slots of its class and take its pick
       //
-      // Slot order is age order, so the slots a flush removes are those of
-      // the flushed thread from the lowest removed slot upwards. Each slot
-      // works out its port for every place that lowest removed slot can take,
-      // ahead of the flush compare, which then only selects one of them.
-      reg [ISSUE_WIDTH-1:0] flushed_thread;
+      // The rank counts the slots that survive the flush compare. The pick
+      // codes are taken last, because they depend on the port counts.
+      reg [ISSUE_WIDTH*CLASSES-1:0] slot_kind;
       integer slot;
+      integer kind;
 
       always @(*) begin
         for (slot = 0; slot < ISSUE_WIDTH; slot = slot + 1) begin
-          flushed_thread[slot] = s_flush_valid
-              && (s_disp_thread[slot*THREAD_BITS+:THREAD_BITS] == s_flush_thread);
+          for (kind = 0; kind < CLASSES; kind = kind + 1) begin
+            slot_kind[slot*CLASSES+kind] = (s_disp_class[slot*CLASS_BITS+:CLASS_BITS] == kind[CLASS_BITS-1:0]);
+          end
         end
       end
 
       for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_slot
         wire [CLASS_BITS-1:0] slot_class = s_disp_class[k*CLASS_BITS+:CLASS_BITS];
-        wire [k:0] first;
-        wire [(k+1)*PORT_BITS-1:0] choice;
-
-        // Place z = k stands for no removed slot below this one
-        for (j = 0; j <= k; j = j + 1) begin : g_first
-          if (k == 0) begin : g_only
-            assign first[j] = 1'b1;
-          end else if (j == k) begin : g_none
-            assign first[j] = ~|removed[(k>0)?k-1 : 0:0];
-          end else if (j == 0) begin : g_lowest
-            assign first[j] = removed[0];
-          end else begin : g_above
-            assign first[j] = removed[j] & ~|removed[(j>0)?j-1 : 0:0];
-          end
-        end
+        wire [CLASSES-1:0] own_kind = slot_kind[k*CLASSES+:CLASSES];
 
         // Take the pick codes of this slot's class
         wire [ISSUE_WIDTH*PORT_BITS-1:0] class_code =
@@ -309,34 +276,27 @@ module pyr_sched_bind #(
             | ({ISSUE_WIDTH * PORT_BITS{slot_class == CLASS_LOAD}}
                 & pick_code[CLASS_LOAD*ISSUE_WIDTH*PORT_BITS+:ISSUE_WIDTH*PORT_BITS]);
 
-        for (v = 0; v <= k; v = v + 1) begin : g_place
-          reg [ISSUE_WIDTH-1:0] lower;
-          integer other;
+        // Count the live lower slots of the same class
+        reg [ISSUE_WIDTH-1:0] lower;
+        integer other;
 
-          always @(*) begin
-            for (other = 0; other < ISSUE_WIDTH; other = other + 1) begin
-              lower[other] = (other < k) && s_disp_valid[other]
-                  && !(flushed_thread[other] && other >= v)
-                  && (s_disp_class[other*CLASS_BITS+:CLASS_BITS] == slot_class);
-            end
-          end
-
-          wire [ISSUE_WIDTH-1:0] rank = count_onehot(lower);
-
-          for (j = 0; j < PORT_BITS; j = j + 1) begin : g_bit
-            wire [ISSUE_WIDTH-1:0] column;
-
-            for (c = 0; c < ISSUE_WIDTH; c = c + 1) begin : g_rank
-              assign column[c] = class_code[c*PORT_BITS+j];
-            end
-
-            assign choice[j*(k+1)+v] = first[v] & |(rank & column);
+        always @(*) begin
+          for (other = 0; other < ISSUE_WIDTH; other = other + 1) begin
+            lower[other] = (other < k) && slot_live[other]
+                && |(slot_kind[other*CLASSES+:CLASSES] & own_kind);
           end
         end
 
-        // Select the place of the lowest removed slot
+        wire [ISSUE_WIDTH-1:0] rank = count_onehot(lower);
+
         for (j = 0; j < PORT_BITS; j = j + 1) begin : g_port_bit
-          assign disp_port[k*PORT_BITS+j] = |choice[j*(k+1)+:k+1];
+          wire [ISSUE_WIDTH-1:0] column;
+
+          for (c = 0; c < ISSUE_WIDTH; c = c + 1) begin : g_rank
+            assign column[c] = class_code[c*PORT_BITS+j];
+          end
+
+          assign disp_port[k*PORT_BITS+j] = |(rank & column);
         end
       end
     end else begin : g_bind_chain
