@@ -27,7 +27,7 @@ module pyr_arb #(
     // Issue group
     input wire [ISSUE_WIDTH-1:0] ar_valid,
     input wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] ar_entry,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] ar_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] ar_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] ar_rob,
     input wire [ISSUE_WIDTH*OP_BITS-1:0] ar_opcode,
     input wire [ISSUE_WIDTH*2-1:0] ar_class,
@@ -54,7 +54,7 @@ module pyr_arb #(
     // Fill
     input wire s_fill_valid,
     output wire s_fill_ready,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_fill_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_fill_thread,
     input wire [ROB_BITS-1:0] s_fill_rob,
     input wire [$clog2(PREGS)-1:0] s_fill_tag,
     input wire [DATA_BITS-1:0] s_fill_data,
@@ -62,14 +62,14 @@ module pyr_arb #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Read stage
     output wire [ISSUE_WIDTH-1:0] rd_valid,
     output wire [ISSUE_WIDTH-1:0] rd_last,
     output wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] rd_entry,
-    output wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] rd_thread,
+    output wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] rd_thread,
     output wire [ISSUE_WIDTH*ROB_BITS-1:0] rd_rob,
     output wire [ISSUE_WIDTH*OP_BITS-1:0] rd_opcode,
     output wire [ISSUE_WIDTH*2-1:0] rd_class,
@@ -93,7 +93,7 @@ module pyr_arb #(
 
     // Fill claim
     output wire fill_claim_valid,
-    output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_claim_thread,
+    output wire [pyr_index_bits(THREADS)-1:0] fill_claim_thread,
     output wire [ROB_BITS-1:0] fill_claim_rob,
     output wire [$clog2(PREGS)-1:0] fill_claim_tag,
     output wire [DATA_BITS-1:0] fill_claim_data,

@@ -28,7 +28,7 @@ module pyr_arb_fill #(
     // Fill
     input wire s_fill_valid,
     output wire s_fill_ready,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_fill_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_fill_thread,
     input wire [ROB_BITS-1:0] s_fill_rob,
     input wire [$clog2(PREGS)-1:0] s_fill_tag,
     input wire [DATA_BITS-1:0] s_fill_data,
@@ -36,12 +36,12 @@ module pyr_arb_fill #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Fill claim
     output wire fill_claim_valid,
-    output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_claim_thread,
+    output wire [pyr_index_bits(THREADS)-1:0] fill_claim_thread,
     output wire [ROB_BITS-1:0] fill_claim_rob,
     output wire [$clog2(PREGS)-1:0] fill_claim_tag,
     output wire [DATA_BITS-1:0] fill_claim_data,

@@ -34,7 +34,7 @@ module pyr_byp #(
     // Read stage
     input wire [ISSUE_WIDTH-1:0] rd_valid,
     input wire [ISSUE_WIDTH-1:0] rd_last,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] rd_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] rd_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] rd_rob,
     input wire [ISSUE_WIDTH*OP_BITS-1:0] rd_opcode,
     input wire [ISSUE_WIDTH*2-1:0] rd_class,
@@ -59,7 +59,7 @@ module pyr_byp #(
     // Claimed fill
     input wire fill_claim_valid,
     input wire fill_claim_dest_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_claim_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] fill_claim_thread,
     input wire [ROB_BITS-1:0] fill_claim_rob,
     input wire [$clog2(PREGS)-1:0] fill_claim_tag,
     input wire [DATA_BITS-1:0] fill_claim_data,
@@ -70,12 +70,12 @@ module pyr_byp #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Issue ports
     output wire [ISSUE_WIDTH-1:0] m_issue_valid,
-    output wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_issue_thread,
+    output wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] m_issue_thread,
     output wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     output wire [ISSUE_WIDTH*OP_BITS-1:0] m_issue_opcode,
     output wire [ISSUE_WIDTH*2-1:0] m_issue_class,
@@ -90,7 +90,7 @@ module pyr_byp #(
     // Fill broadcast
     output wire fill_bcast_valid,
     output wire [$clog2(PREGS)-1:0] fill_bcast_tag,
-    output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_bcast_thread,
+    output wire [pyr_index_bits(THREADS)-1:0] fill_bcast_thread,
     output wire [ROB_BITS-1:0] fill_bcast_rob,
 
     // Write lanes
@@ -101,7 +101,7 @@ module pyr_byp #(
 
     // Completion
     output wire [2*ISSUE_WIDTH:0] m_cmpl_valid,
-    output wire [(2*ISSUE_WIDTH+1)*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_cmpl_thread,
+    output wire [(2*ISSUE_WIDTH+1)*pyr_index_bits(THREADS)-1:0] m_cmpl_thread,
     output wire [(2*ISSUE_WIDTH+1)*ROB_BITS-1:0] m_cmpl_rob
 );
 

@@ -28,20 +28,20 @@ module pyr_byp_fill #(
     // Claimed fill
     input wire fill_claim_valid,
     input wire fill_claim_dest_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_claim_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] fill_claim_thread,
     input wire [ROB_BITS-1:0] fill_claim_rob,
     input wire [$clog2(PREGS)-1:0] fill_claim_tag,
     input wire [DATA_BITS-1:0] fill_claim_data,
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Broadcast
     output wire fill_bcast_valid,
     output wire [$clog2(PREGS)-1:0] fill_bcast_tag,
-    output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_bcast_thread,
+    output wire [pyr_index_bits(THREADS)-1:0] fill_bcast_thread,
     output wire [ROB_BITS-1:0] fill_bcast_rob,
 
     // Producer timing
@@ -56,7 +56,7 @@ module pyr_byp_fill #(
 
     // Completion lane
     output wire cmpl_valid,
-    output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] cmpl_thread,
+    output wire [pyr_index_bits(THREADS)-1:0] cmpl_thread,
     output wire [ROB_BITS-1:0] cmpl_rob
 );
 

@@ -31,7 +31,7 @@ module pyr_byp_port #(
     input wire rd_last,
     input wire rd_pass,
     input wire rd_flush,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] rd_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] rd_thread,
     input wire [ROB_BITS-1:0] rd_rob,
     input wire [OP_BITS-1:0] rd_opcode,
     input wire [1:0] rd_class,
@@ -47,12 +47,12 @@ module pyr_byp_port #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Issue port
     output wire m_issue_valid,
-    output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_issue_thread,
+    output wire [pyr_index_bits(THREADS)-1:0] m_issue_thread,
     output wire [ROB_BITS-1:0] m_issue_rob,
     output wire [OP_BITS-1:0] m_issue_opcode,
     output wire [1:0] m_issue_class,
@@ -82,10 +82,10 @@ module pyr_byp_port #(
 
     // Completion lanes
     output wire direct_cmpl_valid,
-    output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] direct_cmpl_thread,
+    output wire [pyr_index_bits(THREADS)-1:0] direct_cmpl_thread,
     output wire [ROB_BITS-1:0] direct_cmpl_rob,
     output wire held_cmpl_valid,
-    output wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] held_cmpl_thread,
+    output wire [pyr_index_bits(THREADS)-1:0] held_cmpl_thread,
     output wire [ROB_BITS-1:0] held_cmpl_rob
 );
 

@@ -15,6 +15,50 @@ localparam MASK_ALU = 0;
 localparam MASK_MUL = 1;
 localparam MASK_LOAD = 2;
 
+// Bits to number a count of items, at least one
+function integer pyr_index_bits;
+  input integer count;
+  begin
+    if (count > 1) begin
+      pyr_index_bits = $clog2(count);
+    end else begin
+      pyr_index_bits = 1;
+    end
+  end
+endfunction
+
+// Largest of three values
+function integer pyr_largest;
+  input integer first;
+  input integer second;
+  input integer third;
+  begin
+    pyr_largest = first;
+    if (second > pyr_largest) begin
+      pyr_largest = second;
+    end
+    if (third > pyr_largest) begin
+      pyr_largest = third;
+    end
+  end
+endfunction
+
+// Smallest of three values
+function integer pyr_smallest;
+  input integer first;
+  input integer second;
+  input integer third;
+  begin
+    pyr_smallest = first;
+    if (second < pyr_smallest) begin
+      pyr_smallest = second;
+    end
+    if (third < pyr_smallest) begin
+      pyr_smallest = third;
+    end
+  end
+endfunction
+
 // Count issue ports that carry loads
 function integer pyr_load_ports;
   input [3*ISSUE_WIDTH-1:0] classes;
@@ -94,7 +138,7 @@ function integer pyr_latency;
 endfunction
 
 // Field widths
-localparam THREAD_BITS = (THREADS > 1) ? $clog2(THREADS) : 1;
+localparam THREAD_BITS = pyr_index_bits(THREADS);
 localparam TAG_BITS = $clog2(PREGS);
 localparam BANK_BITS = $clog2(BANKS);
 localparam ROWS = PREGS / BANKS;
@@ -119,12 +163,8 @@ localparam FILL_LANE = ISSUE_WIDTH;
 localparam COMPLETION_LANES = 2 * ISSUE_WIDTH + 1;
 
 // Latencies
-localparam LAT_MAX = (LAT_ALU > LAT_MUL)
-    ? ((LAT_ALU > LAT_LOAD) ? LAT_ALU : LAT_LOAD)
-    : ((LAT_MUL > LAT_LOAD) ? LAT_MUL : LAT_LOAD);
-localparam LAT_MIN = (LAT_ALU < LAT_MUL)
-    ? ((LAT_ALU < LAT_LOAD) ? LAT_ALU : LAT_LOAD)
-    : ((LAT_MUL < LAT_LOAD) ? LAT_MUL : LAT_LOAD);
+localparam LAT_MAX = pyr_largest(LAT_ALU, LAT_MUL, LAT_LOAD);
+localparam LAT_MIN = pyr_smallest(LAT_ALU, LAT_MUL, LAT_LOAD);
 
 // Two-beat reads exist only with one read port per bank
 localparam TWO_BEAT = (READ_PORTS == 1) ? 1 : 0;
@@ -148,4 +188,4 @@ localparam CANCEL_SLOTS = LAT_MAX;
 localparam SPEC_DEPTH = 4;
 localparam LOAD_PORTS = pyr_load_ports(PORT_CLASSES);
 localparam SPEC_BITS = LOAD_PORTS * SPEC_DEPTH;
-localparam LOAD_PORT_BITS = (LOAD_PORTS > 1) ? $clog2(LOAD_PORTS) : 1;
+localparam LOAD_PORT_BITS = pyr_index_bits(LOAD_PORTS);

@@ -23,9 +23,9 @@ module pyr_flush #(
     parameter ITEMS = 1
 ) (
     input wire flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] flush_thread,
     input wire [ROB_BITS-1:0] flush_rob,
-    input wire [ITEMS*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] item_thread,
+    input wire [ITEMS*pyr_index_bits(THREADS)-1:0] item_thread,
     input wire [ITEMS*ROB_BITS-1:0] item_rob,
     output wire [ITEMS-1:0] item_flush
 );

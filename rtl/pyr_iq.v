@@ -27,7 +27,7 @@ module pyr_iq #(
     // Dispatch
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
     output wire [THREADS-1:0] s_disp_ready,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_disp_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] s_disp_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
     input wire [ISSUE_WIDTH*OP_BITS-1:0] s_disp_opcode,
     input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
@@ -40,7 +40,7 @@ module pyr_iq #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Binding and select from pyr_sched
@@ -61,7 +61,7 @@ module pyr_iq #(
     output wire [IQ_ENTRIES-1:0] entry_valid,
     output wire [IQ_ENTRIES-1:0] entry_waiting,
     output wire [IQ_ENTRIES-1:0] entry_flush,
-    output wire [IQ_ENTRIES*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] entry_thread,
+    output wire [IQ_ENTRIES*pyr_index_bits(THREADS)-1:0] entry_thread,
     output wire [IQ_ENTRIES*ROB_BITS-1:0] entry_rob,
     output wire [IQ_ENTRIES*OP_BITS-1:0] entry_opcode,
     output wire [IQ_ENTRIES*2-1:0] entry_class,
@@ -81,7 +81,7 @@ module pyr_iq #(
   localparam [OCCUPANCY_BITS-1:0] READY_ENTRIES =
       IQ_THREAD_CAP[OCCUPANCY_BITS-1:0] - ISSUE_WIDTH[OCCUPANCY_BITS-1:0];
   localparam [OCCUPANCY_BITS-1:0] READY_FREE = ISSUE_WIDTH[OCCUPANCY_BITS-1:0];
-  localparam SORT_BITS = (ISSUE_WIDTH > 1) ? $clog2(ISSUE_WIDTH) : 1;
+  localparam SORT_BITS = pyr_index_bits(ISSUE_WIDTH);
   localparam SORT_WIDTH = 1 << SORT_BITS;
   localparam PREFIX_LEVELS = $clog2(IQ_ENTRIES);
 

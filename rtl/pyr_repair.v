@@ -26,7 +26,7 @@ module pyr_repair #(
 
     // Arbitration stage
     input wire [ISSUE_WIDTH-1:0] ar_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] ar_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] ar_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] ar_rob,
     input wire [ISSUE_WIDTH*2-1:0] ar_class,
     input wire [ISSUE_WIDTH-1:0] ar_dest_valid,
@@ -37,7 +37,7 @@ module pyr_repair #(
     // Read stage
     input wire [ISSUE_WIDTH-1:0] rd_valid,
     input wire [ISSUE_WIDTH-1:0] rd_last,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] rd_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] rd_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] rd_rob,
     input wire [ISSUE_WIDTH*2-1:0] rd_class,
     input wire [ISSUE_WIDTH-1:0] rd_dest_valid,
@@ -54,7 +54,7 @@ module pyr_repair #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Repair
@@ -64,7 +64,7 @@ module pyr_repair #(
     output wire [ISSUE_WIDTH-1:0] rd_flush,
     output wire [ISSUE_WIDTH-1:0] rd_pass,
     output wire [ISSUE_WIDTH*2-1:0] wake_withdraw,
-    output wire [ISSUE_WIDTH*(LAT_ALU > LAT_MUL ? (LAT_ALU > LAT_LOAD ? LAT_ALU : LAT_LOAD) : (LAT_MUL > LAT_LOAD ? LAT_MUL : LAT_LOAD))-1:0] bcast_cancel,
+    output wire [ISSUE_WIDTH*pyr_largest(LAT_ALU, LAT_MUL, LAT_LOAD)-1:0] bcast_cancel,
     output wire [4*pyr_load_ports(PORT_CLASSES)-1:0] spec_hit,
     output wire [4*pyr_load_ports(PORT_CLASSES)-1:0] spec_miss,
 

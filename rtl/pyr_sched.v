@@ -26,7 +26,7 @@ module pyr_sched #(
 
     // Dispatch
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_disp_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] s_disp_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
     input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
     input wire [ISSUE_WIDTH-1:0] s_disp_src0_valid,
@@ -40,7 +40,7 @@ module pyr_sched #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Queue entries from pyr_iq
@@ -49,7 +49,7 @@ module pyr_sched #(
     input wire [IQ_ENTRIES-1:0] entry_valid,
     input wire [IQ_ENTRIES-1:0] entry_waiting,
     input wire [IQ_ENTRIES-1:0] entry_flush,
-    input wire [IQ_ENTRIES*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] entry_thread,
+    input wire [IQ_ENTRIES*pyr_index_bits(THREADS)-1:0] entry_thread,
     input wire [IQ_ENTRIES*ROB_BITS-1:0] entry_rob,
     input wire [IQ_ENTRIES*OP_BITS-1:0] entry_opcode,
     input wire [IQ_ENTRIES*2-1:0] entry_class,
@@ -71,7 +71,7 @@ module pyr_sched #(
     // Issue group
     output wire [ISSUE_WIDTH-1:0] ar_valid,
     output wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] ar_entry,
-    output wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] ar_thread,
+    output wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] ar_thread,
     output wire [ISSUE_WIDTH*ROB_BITS-1:0] ar_rob,
     output wire [ISSUE_WIDTH*OP_BITS-1:0] ar_opcode,
     output wire [ISSUE_WIDTH*2-1:0] ar_class,
@@ -95,14 +95,14 @@ module pyr_sched #(
     input wire [ISSUE_WIDTH-1:0] rd_kill,
     input wire [ISSUE_WIDTH-1:0] rd_pass,
     input wire [ISSUE_WIDTH*2-1:0] wake_withdraw,
-    input wire [ISSUE_WIDTH*(LAT_ALU > LAT_MUL ? (LAT_ALU > LAT_LOAD ? LAT_ALU : LAT_LOAD) : (LAT_MUL > LAT_LOAD ? LAT_MUL : LAT_LOAD))-1:0] bcast_cancel,
+    input wire [ISSUE_WIDTH*pyr_largest(LAT_ALU, LAT_MUL, LAT_LOAD)-1:0] bcast_cancel,
     input wire [pyr_load_ports(PORT_CLASSES)*4-1:0] spec_hit,
     input wire [pyr_load_ports(PORT_CLASSES)*4-1:0] spec_miss,
 
     // Fill broadcast
     input wire fill_bcast_valid,
     input wire [$clog2(PREGS)-1:0] fill_bcast_tag,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_bcast_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] fill_bcast_thread,
     input wire [ROB_BITS-1:0] fill_bcast_rob,
 
     // Progress guard

@@ -26,10 +26,10 @@ module pyr_sched_age #(
 
     // Entries written this cycle
     input wire [ISSUE_WIDTH*$clog2(ISSUE_WIDTH)-1:0] disp_port,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] disp_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] disp_thread,
     input wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] disp_onehot,
     input wire [IQ_ENTRIES*$clog2(ISSUE_WIDTH)-1:0] entry_port,
-    input wire [IQ_ENTRIES*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] entry_thread,
+    input wire [IQ_ENTRIES*pyr_index_bits(THREADS)-1:0] entry_thread,
 
     // Oldest request per port and oldest candidate per thread
     input  wire [IQ_ENTRIES-1:0] request,

@@ -34,7 +34,7 @@ module pyr_sched_bcast #(
     input wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] sel_spec_self,
     input wire [ISSUE_WIDTH*3-1:0] sel_due,
     input wire [ISSUE_WIDTH-1:0] sel_late_set,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] sel_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] sel_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] sel_rob,
 
     // Producers leaving the read stage
@@ -43,19 +43,19 @@ module pyr_sched_bcast #(
 
     // Repair
     input wire [ISSUE_WIDTH*2-1:0] wake_withdraw,
-    input wire [ISSUE_WIDTH*(LAT_ALU > LAT_MUL ? (LAT_ALU > LAT_LOAD ? LAT_ALU : LAT_LOAD) : (LAT_MUL > LAT_LOAD ? LAT_MUL : LAT_LOAD))-1:0] bcast_cancel,
+    input wire [ISSUE_WIDTH*pyr_largest(LAT_ALU, LAT_MUL, LAT_LOAD)-1:0] bcast_cancel,
     input wire [pyr_load_ports(PORT_CLASSES)*4-1:0] spec_hit,
     input wire [pyr_load_ports(PORT_CLASSES)*4-1:0] spec_miss,
 
     // Fill broadcast
     input wire fill_bcast_valid,
     input wire [$clog2(PREGS)-1:0] fill_bcast_tag,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_bcast_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] fill_bcast_thread,
     input wire [ROB_BITS-1:0] fill_bcast_rob,
 
     // Flush of the last cycle
     input wire last_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] last_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] last_flush_thread,
     input wire [ROB_BITS-1:0] last_flush_rob,
 
     // Dispatch

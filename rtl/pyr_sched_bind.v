@@ -22,7 +22,7 @@ module pyr_sched_bind #(
     parameter GUARD_WAIT = 64
 ) (
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_disp_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] s_disp_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
     input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
     input wire [ISSUE_WIDTH-1:0] s_disp_src0_valid,
@@ -30,7 +30,7 @@ module pyr_sched_bind #(
     input wire [ISSUE_WIDTH-1:0] s_disp_src1_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] s_disp_src1_tag,
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
     // The count of a port that is alone in its class is not needed
     /* verilator lint_off UNUSEDSIGNAL */

@@ -26,7 +26,7 @@ module pyr_sched_guard #(
 
     // Queue view
     input wire [IQ_ENTRIES-1:0] oldest_in_thread,
-    input wire [IQ_ENTRIES*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] entry_thread,
+    input wire [IQ_ENTRIES*pyr_index_bits(THREADS)-1:0] entry_thread,
     input wire [IQ_ENTRIES-1:0] entry_killed,
     input wire [IQ_ENTRIES-1:0] entry_leave,
 

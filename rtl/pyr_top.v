@@ -27,7 +27,7 @@ module pyr_top #(
     // Dispatch
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
     output wire [THREADS-1:0] s_disp_ready,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_disp_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] s_disp_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
     input wire [ISSUE_WIDTH*OP_BITS-1:0] s_disp_opcode,
     input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
@@ -42,7 +42,7 @@ module pyr_top #(
 
     // Issue ports
     output wire [ISSUE_WIDTH-1:0] m_issue_valid,
-    output wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_issue_thread,
+    output wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] m_issue_thread,
     output wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     output wire [ISSUE_WIDTH*OP_BITS-1:0] m_issue_opcode,
     output wire [ISSUE_WIDTH*2-1:0] m_issue_class,
@@ -62,7 +62,7 @@ module pyr_top #(
     // Fill
     input wire s_fill_valid,
     output wire s_fill_ready,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_fill_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_fill_thread,
     input wire [ROB_BITS-1:0] s_fill_rob,
     input wire s_fill_dest_valid,
     input wire [$clog2(PREGS)-1:0] s_fill_tag,
@@ -70,12 +70,12 @@ module pyr_top #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Completion
     output wire [2*ISSUE_WIDTH:0] m_cmpl_valid,
-    output wire [(2*ISSUE_WIDTH+1)*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_cmpl_thread,
+    output wire [(2*ISSUE_WIDTH+1)*pyr_index_bits(THREADS)-1:0] m_cmpl_thread,
     output wire [(2*ISSUE_WIDTH+1)*ROB_BITS-1:0] m_cmpl_rob,
 
     // Performance events

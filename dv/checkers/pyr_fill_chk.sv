@@ -29,26 +29,26 @@ module pyr_fill_chk #(
     // Fill port
     input wire s_fill_valid,
     input wire s_fill_ready,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_fill_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_fill_thread,
     input wire [ROB_BITS-1:0] s_fill_rob,
     input wire [$clog2(PREGS)-1:0] s_fill_tag,
     input wire [DATA_BITS-1:0] s_fill_data,
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Issue ports
     input wire [ISSUE_WIDTH-1:0] m_issue_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_issue_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] m_issue_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     input wire [ISSUE_WIDTH*2-1:0] m_issue_class,
     input wire [ISSUE_WIDTH-1:0] m_issue_dest_valid,
 
     // Claims
     input wire fill_claim_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] fill_claim_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] fill_claim_thread,
     input wire [ROB_BITS-1:0] fill_claim_rob,
     input wire [$clog2(PREGS)-1:0] fill_claim_tag,
     input wire [DATA_BITS-1:0] fill_claim_data,
@@ -61,7 +61,7 @@ module pyr_fill_chk #(
 
     // Completion
     input wire [2*ISSUE_WIDTH:0] m_cmpl_valid,
-    input wire [(2*ISSUE_WIDTH+1)*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_cmpl_thread,
+    input wire [(2*ISSUE_WIDTH+1)*pyr_index_bits(THREADS)-1:0] m_cmpl_thread,
     input wire [(2*ISSUE_WIDTH+1)*ROB_BITS-1:0] m_cmpl_rob
 );
 

@@ -29,13 +29,13 @@ module pyr_top_chk #(
     // Dispatch
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
     input wire [THREADS-1:0] s_disp_ready,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_disp_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] s_disp_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
     input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
 
     // Issue ports
     input wire [ISSUE_WIDTH-1:0] m_issue_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_issue_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] m_issue_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     input wire [ISSUE_WIDTH*2-1:0] m_issue_class,
 
@@ -45,12 +45,12 @@ module pyr_top_chk #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Completion
     input wire [2*ISSUE_WIDTH:0] m_cmpl_valid,
-    input wire [(2*ISSUE_WIDTH+1)*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_cmpl_thread,
+    input wire [(2*ISSUE_WIDTH+1)*pyr_index_bits(THREADS)-1:0] m_cmpl_thread,
     input wire [(2*ISSUE_WIDTH+1)*ROB_BITS-1:0] m_cmpl_rob,
 
     // Performance events

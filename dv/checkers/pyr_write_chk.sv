@@ -28,7 +28,7 @@ module pyr_write_chk #(
 
     // Read stage
     input wire [ISSUE_WIDTH-1:0] rd_pass,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] rd_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] rd_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] rd_rob,
     input wire [ISSUE_WIDTH-1:0] rd_dest_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] rd_dest_tag,
@@ -37,7 +37,7 @@ module pyr_write_chk #(
 
     // Issue ports
     input wire [ISSUE_WIDTH-1:0] m_issue_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_issue_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] m_issue_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     input wire [ISSUE_WIDTH*2-1:0] m_issue_class,
     input wire [ISSUE_WIDTH-1:0] m_issue_dest_valid,
@@ -49,7 +49,7 @@ module pyr_write_chk #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Write lanes

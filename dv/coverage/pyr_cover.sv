@@ -26,12 +26,12 @@ module pyr_cover #(
 
     // Dispatch
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_disp_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] s_disp_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
 
     // Issue ports
     input wire [ISSUE_WIDTH-1:0] m_issue_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_issue_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] m_issue_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     input wire [ISSUE_WIDTH*2-1:0] m_issue_class,
 
@@ -39,17 +39,17 @@ module pyr_cover #(
     input wire s_fill_valid,
     input wire s_fill_ready,
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Queue entries
     input wire [IQ_ENTRIES-1:0] entry_valid,
     input wire [IQ_ENTRIES-1:0] entry_flush,
-    input wire [IQ_ENTRIES*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] entry_thread,
+    input wire [IQ_ENTRIES*pyr_index_bits(THREADS)-1:0] entry_thread,
 
     // Issue group
     input wire [ISSUE_WIDTH-1:0] ar_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] ar_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] ar_thread,
     input wire [ISSUE_WIDTH*2-1:0] ar_class,
     input wire [ISSUE_WIDTH-1:0] ar_src0_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] ar_src0_tag,
@@ -59,7 +59,7 @@ module pyr_cover #(
 
     // Read stage
     input wire [ISSUE_WIDTH-1:0] rd_valid,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] rd_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] rd_thread,
     input wire [ISSUE_WIDTH*2-1:0] rd_class,
     input wire [ISSUE_WIDTH-1:0] rd_two_beat,
     input wire [ISSUE_WIDTH-1:0] rd_hold,
