@@ -325,6 +325,10 @@ Other signals
    bypass producer, nor written, and still completes. ``guard_fill_pause`` from
    ``pyr_sched`` stops fill claims. ``slot_data`` (OPERANDS*DATA_BITS) carries
    the crossbar output from ``pyr_prf`` to ``pyr_byp`` in the read cycle.
+   ``sel_spec`` (W*SPEC_BITS) carries the speculation bits of this cycle's
+   selection from ``pyr_sched`` to ``pyr_repair``, which matches them with the
+   resolutions of the next cycle and registers the misses of the arbitration
+   stage.
 
 Wakeup and withdrawal
 ---------------------

@@ -31,8 +31,10 @@ module pyr_repair #(
     input wire [ISSUE_WIDTH*2-1:0] ar_class,
     input wire [ISSUE_WIDTH-1:0] ar_dest_valid,
     input wire [ISSUE_WIDTH-1:0] ar_two_beat,
-    input wire [ISSUE_WIDTH*4*pyr_load_ports(PORT_CLASSES)-1:0] ar_spec,
     input wire [ISSUE_WIDTH-1:0] ar_dropped,
+
+    // Select
+    input wire [ISSUE_WIDTH*4*pyr_load_ports(PORT_CLASSES)-1:0] sel_spec,
 
     // Read stage
     input wire [ISSUE_WIDTH-1:0] rd_valid,
@@ -230,27 +232,43 @@ module pyr_repair #(
   // the flush, and the flush wins.
   reg  [  SPEC_BITS-1:0] spec_hit_reg;
   reg  [  SPEC_BITS-1:0] spec_miss_reg;
+  wire [  SPEC_BITS-1:0] resolve_hit;
+  wire [  SPEC_BITS-1:0] resolve_miss;
 
   // Conflict bits are only ever set for micro-ops in the read stage. The
   // following group is killed from their OR as registered in pyr_arb, because
   // a reduction over every port here misses the withdrawal budget.
   wire [ISSUE_WIDTH-1:0] rd_conflict = rd_conflict_read | rd_conflict_write;
   wire [ISSUE_WIDTH-1:0] rd_miss;
-  wire [ISSUE_WIDTH-1:0] ar_miss;
+  wire [ISSUE_WIDTH-1:0] ar_miss_next;
+  reg  [ISSUE_WIDTH-1:0] ar_miss_reg;
 
+  // Find misses of the arbitration stage a cycle ahead
+  //
+  // The issue group register takes sel_spec and the miss register takes
+  // resolve_miss, so their match is registered here. The group kill then
+  // meets the miss in one gate rather than at the end of a reduction.
   genvar i;
   generate
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_miss
       assign rd_miss[i] = |(rd_spec[i*SPEC_BITS+:SPEC_BITS] & spec_miss_reg);
-      assign ar_miss[i] = |(ar_spec[i*SPEC_BITS+:SPEC_BITS] & spec_miss_reg);
+      assign ar_miss_next[i] = |(sel_spec[i*SPEC_BITS+:SPEC_BITS] & resolve_miss);
     end
   endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      ar_miss_reg <= {ISSUE_WIDTH{1'b0}};
+    end else begin
+      ar_miss_reg <= ar_miss_next;
+    end
+  end
 
   // A micro-op removed by the flush of its select cycle (ar_dropped, from the
   // scheduler's registered copy of that flush) is also marked killed, so that
   // it takes no part in arbitration. Its broadcasts are not withdrawn here,
   // because every micro-op they woke is removed by the same flush.
-  wire [ISSUE_WIDTH-1:0] ar_hit = {ISSUE_WIDTH{rd_conflict_any}} | ar_miss;
+  wire [ISSUE_WIDTH-1:0] ar_hit = {ISSUE_WIDTH{rd_conflict_any}} | ar_miss_reg;
   wire [ISSUE_WIDTH-1:0] ar_repair = ar_valid & ar_hit;
   wire [ISSUE_WIDTH-1:0] ar_writer = ar_valid & ar_dest_valid;
 
@@ -292,9 +310,6 @@ module pyr_repair #(
   endgenerate
 
   // Track each load from its issue port to its resolution
-  wire [SPEC_BITS-1:0] resolve_hit;
-  wire [SPEC_BITS-1:0] resolve_miss;
-
   generate
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_load
       if (PORT_CLASSES[i*MASK_BITS+MASK_LOAD]) begin : g_port

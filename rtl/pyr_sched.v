@@ -68,6 +68,9 @@ module pyr_sched #(
     output wire [ISSUE_WIDTH-1:0] disp_two_beat,
     output wire [IQ_ENTRIES-1:0] sel_grant,
 
+    // Speculation bits of the selection to pyr_repair
+    output wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] sel_spec,
+
     // Issue group
     output wire [ISSUE_WIDTH-1:0] ar_valid,
     output wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES)-1:0] ar_entry,
@@ -262,7 +265,6 @@ module pyr_sched #(
   wire [ISSUE_WIDTH*TAG_BITS-1:0] sel_now_tag;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_now_spec;
   wire [ISSUE_WIDTH*TAG_BITS-1:0] sel_tag;
-  wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec_self;
   wire [ISSUE_WIDTH*DUE_BITS-1:0] sel_due;
   wire [ISSUE_WIDTH-1:0] sel_late_set;

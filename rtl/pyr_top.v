@@ -218,6 +218,7 @@ module pyr_top #(
   wire [ISSUE_WIDTH*PORT_BITS-1:0] disp_port;
   wire [ISSUE_WIDTH-1:0] disp_two_beat;
   wire [IQ_ENTRIES-1:0] sel_grant;
+  wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec;
 
   // Issue group
   wire [ISSUE_WIDTH-1:0] ar_valid;
@@ -424,6 +425,7 @@ module pyr_top #(
       .disp_port(disp_port),
       .disp_two_beat(disp_two_beat),
       .sel_grant(sel_grant),
+      .sel_spec(sel_spec),
       .ar_valid(ar_valid),
       .ar_entry(ar_entry),
       .ar_thread(ar_thread),
@@ -578,8 +580,8 @@ module pyr_top #(
       .ar_class(ar_class),
       .ar_dest_valid(ar_dest_valid),
       .ar_two_beat(ar_two_beat),
-      .ar_spec(ar_spec),
       .ar_dropped(ar_dropped),
+      .sel_spec(sel_spec),
       .rd_valid(rd_valid),
       .rd_last(rd_last),
       .rd_thread(rd_thread),

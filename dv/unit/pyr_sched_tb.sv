@@ -163,6 +163,7 @@ module pyr_sched_tb #(
   assign bus.disp_port = disp_port;
   wire [W-1:0] disp_two_beat;
   wire [IQ_ENTRIES-1:0] sel_grant;
+  wire [W*SPEC_BITS-1:0] sel_spec;
   wire [W-1:0] disp_write;
   wire [W*ENTRY_BITS-1:0] disp_entry;
   wire [IQ_ENTRIES-1:0] entry_valid;
@@ -267,6 +268,7 @@ module pyr_sched_tb #(
       .disp_port(disp_port),
       .disp_two_beat(disp_two_beat),
       .sel_grant(sel_grant),
+      .sel_spec(sel_spec),
       .ar_valid(bus.ar_valid),
       .ar_entry(bus.ar_entry),
       .ar_thread(bus.ar_thread),
