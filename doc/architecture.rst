@@ -236,6 +236,10 @@ Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
       * - ``rd_conflict_read``, ``rd_conflict_write``
         - W
         - killed in arbitration for a read port or a write slot
+      * - ``rd_conflict_any``
+        - 1
+        - the OR of both conflict vectors, registered for the following-group
+          kill
       * - ``rd_bank_read_en``, ``rd_bank_read_row``
         - BANK_PORTS, BANK_PORTS*ROW_BITS
         - bank read ports used this cycle and their rows
@@ -321,6 +325,10 @@ Other signals
    bypass producer, nor written, and still completes. ``guard_fill_pause`` from
    ``pyr_sched`` stops fill claims. ``slot_data`` (OPERANDS*DATA_BITS) carries
    the crossbar output from ``pyr_prf`` to ``pyr_byp`` in the read cycle.
+   ``sel_spec`` (W*SPEC_BITS) carries the speculation bits of this cycle's
+   selection from ``pyr_sched`` to ``pyr_repair``, which matches them with the
+   resolutions of the next cycle and registers the misses of the arbitration
+   stage.
 
 Wakeup and withdrawal
 ---------------------

@@ -27,7 +27,7 @@ module pyr_top #(
     // Dispatch
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
     output wire [THREADS-1:0] s_disp_ready,
-    input wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_disp_thread,
+    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] s_disp_thread,
     input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
     input wire [ISSUE_WIDTH*OP_BITS-1:0] s_disp_opcode,
     input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
@@ -42,7 +42,7 @@ module pyr_top #(
 
     // Issue ports
     output wire [ISSUE_WIDTH-1:0] m_issue_valid,
-    output wire [ISSUE_WIDTH*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_issue_thread,
+    output wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] m_issue_thread,
     output wire [ISSUE_WIDTH*ROB_BITS-1:0] m_issue_rob,
     output wire [ISSUE_WIDTH*OP_BITS-1:0] m_issue_opcode,
     output wire [ISSUE_WIDTH*2-1:0] m_issue_class,
@@ -62,7 +62,7 @@ module pyr_top #(
     // Fill
     input wire s_fill_valid,
     output wire s_fill_ready,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_fill_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_fill_thread,
     input wire [ROB_BITS-1:0] s_fill_rob,
     input wire s_fill_dest_valid,
     input wire [$clog2(PREGS)-1:0] s_fill_tag,
@@ -70,12 +70,12 @@ module pyr_top #(
 
     // Flush
     input wire s_flush_valid,
-    input wire [((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] s_flush_thread,
+    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
     input wire [ROB_BITS-1:0] s_flush_rob,
 
     // Completion
     output wire [2*ISSUE_WIDTH:0] m_cmpl_valid,
-    output wire [(2*ISSUE_WIDTH+1)*((THREADS > 1) ? $clog2(THREADS) : 1)-1:0] m_cmpl_thread,
+    output wire [(2*ISSUE_WIDTH+1)*pyr_index_bits(THREADS)-1:0] m_cmpl_thread,
     output wire [(2*ISSUE_WIDTH+1)*ROB_BITS-1:0] m_cmpl_rob,
 
     // Performance events
@@ -218,6 +218,7 @@ module pyr_top #(
   wire [ISSUE_WIDTH*PORT_BITS-1:0] disp_port;
   wire [ISSUE_WIDTH-1:0] disp_two_beat;
   wire [IQ_ENTRIES-1:0] sel_grant;
+  wire [ISSUE_WIDTH*SPEC_BITS-1:0] sel_spec;
 
   // Issue group
   wire [ISSUE_WIDTH-1:0] ar_valid;
@@ -257,6 +258,7 @@ module pyr_top #(
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] rd_spec_self;
   wire [ISSUE_WIDTH-1:0] rd_conflict_read;
   wire [ISSUE_WIDTH-1:0] rd_conflict_write;
+  wire rd_conflict_any;
   wire [BANK_PORTS-1:0] rd_bank_read_en;
   wire [BANK_PORTS*ROW_BITS-1:0] rd_bank_read_row;
   wire [OPERANDS-1:0] rd_slot_read;
@@ -423,6 +425,7 @@ module pyr_top #(
       .disp_port(disp_port),
       .disp_two_beat(disp_two_beat),
       .sel_grant(sel_grant),
+      .sel_spec(sel_spec),
       .ar_valid(ar_valid),
       .ar_entry(ar_entry),
       .ar_thread(ar_thread),
@@ -535,6 +538,7 @@ module pyr_top #(
       .rd_spec_self(rd_spec_self),
       .rd_conflict_read(rd_conflict_read),
       .rd_conflict_write(rd_conflict_write),
+      .rd_conflict_any(rd_conflict_any),
       .rd_bank_read_en(rd_bank_read_en),
       .rd_bank_read_row(rd_bank_read_row),
       .rd_slot_read(rd_slot_read),
@@ -576,8 +580,8 @@ module pyr_top #(
       .ar_class(ar_class),
       .ar_dest_valid(ar_dest_valid),
       .ar_two_beat(ar_two_beat),
-      .ar_spec(ar_spec),
       .ar_dropped(ar_dropped),
+      .sel_spec(sel_spec),
       .rd_valid(rd_valid),
       .rd_last(rd_last),
       .rd_thread(rd_thread),
@@ -589,6 +593,7 @@ module pyr_top #(
       .rd_spec_self(rd_spec_self),
       .rd_conflict_read(rd_conflict_read),
       .rd_conflict_write(rd_conflict_write),
+      .rd_conflict_any(rd_conflict_any),
       .s_ldres_valid(s_ldres_valid),
       .s_ldres_hit(s_ldres_hit),
       .s_flush_valid(s_flush_valid),
