@@ -35,12 +35,13 @@ variant=reduced
 sdc=$root/$block_sdc
 work=$root/build/pnr/$top
 
-# Default size of the rename engine
-# The engine has no reduced build, so it is laid out at the full default
-# parameters. The gate-level testbench drives the register file only.
+# Reduced size of the rename engine
+# The full build is about 280,000 cells. Two threads keep the per-thread
+# flush, the alternating groups and the wait for the recovery push lanes, two
+# checkpoints keep both restore sources, and width 4 keeps the dependence and
+# rank logic of a wide group, which gives about 33,000 cells.
 if [ -z "$unit" ] && [ "$top" = pyr_rename ]; then
-  params=""
-  variant=base
+  params="THREADS 2 AREGS 16 PREGS 128 WIDTH 4 ROB_BITS 5 CKPTS 2 WR_LANES 4 OP_BITS 4"
 fi
 
 # Default size of one unit
