@@ -3,6 +3,7 @@
 
 set -u -o pipefail
 cd "$(dirname "$0")/.."
+source dv/families.sh || exit 1
 
 out=build/tests
 filter=""
@@ -73,33 +74,6 @@ if [ -f "$known_list" ]; then
   done < "$known_list"
 fi
 
-# Testbench sources, with the bound checkers and cover points once their bind
-# file exists
-sources=(-f rtl/pyr.f dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/tb/pyr_tb_top.sv)
-if [ -f dv/checkers/pyr_binds.sv ]; then
-  for file in dv/checkers/*.vlt dv/coverage/*.vlt; do
-    [ -f "$file" ] && sources+=("$file")
-  done
-  for file in dv/checkers/*.sv dv/coverage/*.sv; do
-    [ -f "$file" ] && [ "$file" != dv/checkers/pyr_binds.sv ] && sources+=("$file")
-  done
-  sources+=(dv/checkers/pyr_binds.sv)
-else
-  echo "note: dv/checkers/pyr_binds.sv not present, building without bound checkers"
-fi
-
-# Other testbenches, chosen by the prefix of the build name: prefix, source
-# list, top module, folder of bound checkers and extra Verilator options. The
-# checkers of a folder are built in once its *_binds.sv file exists. Every
-# other build is a register file build. The rename testbench's many small
-# classes compile in half the processor time when grouped into four files.
-families_text=$(
-  cat << 'TABLE'
-ren_ dv/rename/tb.f pyr_ren_tb_top dv/rename/checkers --output-groups 4
-int_ dv/integ/tb.f pyr_int_top dv/rename/checkers
-TABLE
-)
-
 # Models are verilated once per build and compiled at -Og, split finely and
 # then grouped into eight files. Every file parses the model's root header (3
 # MB on the default build), and the grouping takes a third off that build's
@@ -134,65 +108,34 @@ build_options() {
     { read -r origin; [ "$origin" != undefined ] || exit 1; cat; }
 }
 
-# Print the source list, top module, checker folder and extra options of a
-# build's family, or nothing for a register file build
-family_of() {
-  local build=$1 prefix rest
-  while read -r prefix rest; do
-    if [ -n "$prefix" ] && [[ "$build" == "$prefix"* ]]; then
-      echo "$rest"
-      return
-    fi
-  done <<< "$families_text"
-}
-
 # Build one parameter set: verilate, then compile with the jobs of the
 # calling make
 build_one() {
   local build=$1 dir=$out/$1 start=$SECONDS options verilated TIMEFORMAT='%U %S'
   local sources verilator_options compile_options gopts coverage_options cpu lock=()
-  local makefile=Vpyr_tb_top.mk
-  read -r -a sources <<< "$sources_text"
   read -r -a verilator_options <<< "$verilator_text"
   read -r -a compile_options <<< "$compile_text"
   if [[ " $coverage_builds " == *" $build "* ]]; then
     read -r -a coverage_options <<< "$coverage_text"
     verilator_options+=("${coverage_options[@]}")
   fi
-  local list top checkers extra extra_options binds file index
+
+  # Take the sources, top and options of the build's family
+  local list top checkers extra extra_options index
   read -r list top checkers extra <<< "$(family_of "$build")"
-  if [ -n "$list" ]; then
-    if ! [ -f "$list" ]; then
-      mkdir -p "$dir"
-      echo "source list $list missing" > "$dir/build.log"
-      echo "build $build: FAILED, source list $list missing"
-      return 1
-    fi
-    sources=(-f "$list")
-    binds=$(ls "$checkers"/*_binds.sv 2> /dev/null | head -n 1)
-    if [ -n "$binds" ]; then
-      for file in "$checkers"/*.vlt; do
-        [ -f "$file" ] && sources+=("$file")
-      done
-      for file in "$checkers"/*.sv; do
-        [ -f "$file" ] && [ "$file" != "$binds" ] && sources+=("$file")
-      done
-      sources+=("$binds")
-    else
-      echo "build $build: note: no *_binds.sv in $checkers, building without bound checkers"
-    fi
-
-    # Add the cover points kept beside the source list, bound by their own file
-    for file in "${list%/*}"/coverage/*.vlt "${list%/*}"/coverage/*.sv; do
-      [ -f "$file" ] && sources+=("$file")
-    done
-
-    for ((index = 0; index < ${#verilator_options[@]}; index++)); do
-      [ "${verilator_options[index]}" = --top-module ] && verilator_options[index + 1]=$top
-    done
+  if [ "$list" != - ] && ! [ -f "$list" ]; then
+    mkdir -p "$dir"
+    echo "source list $list missing" > "$dir/build.log"
+    echo "build $build: FAILED, source list $list missing"
+    return 1
+  fi
+  mapfile -t sources < <(family_sources "$build")
+  for ((index = 0; index < ${#verilator_options[@]}; index++)); do
+    [ "${verilator_options[index]}" = --top-module ] && verilator_options[index + 1]=$top
+  done
+  if [ "$list" != - ]; then
     verilator_options+=("-I$checkers")
     [ -n "$extra" ] && read -r -a extra_options <<< "$extra" && verilator_options+=("${extra_options[@]}")
-    makefile=V$top.mk
 
     # Drop the archive, which keeps members of an earlier build whose files
     # were grouped differently
@@ -218,7 +161,7 @@ build_one() {
     return 1
   fi
   verilated=$((SECONDS - start))
-  if { time make -s --no-print-directory -C "$dir/obj" -f "$makefile" \
+  if { time make -s --no-print-directory -C "$dir/obj" -f "V$top.mk" \
       "${compile_options[@]}" >> "$dir/build.log" 2>&1; } 2> "$dir/compile.cpu" \
       && [ -x "$dir/Vpyr_tb" ]; then
     cpu=$(cat "$dir/verilator.cpu" "$dir/compile.cpu" | awk '{ cpu[NR] = $1 + $2 }
@@ -263,17 +206,6 @@ run_one() {
   else
     echo "FAIL  $label ($reason)"
   fi
-}
-
-# Same hash as pyr_seed_hash in the testbench (FNV-1a), cut to the 31 bits
-# that +verilator+seed accepts
-seed_hash() {
-  local name=$1 hash=2166136261 i code
-  for ((i = 0; i < ${#name}; i++)); do
-    printf -v code '%d' "'${name:i:1}"
-    hash=$(( ((hash ^ code) * 16777619) & 0xFFFFFFFF ))
-  done
-  echo $(( hash & 0x7FFFFFFF ))
 }
 
 # Collect the builds, largest first (issue width times registers), so that
@@ -336,9 +268,8 @@ for build in "${builds[@]}"; do
   rm -f "$out/$build/Vpyr_tb"
 done
 export out coverage coverage_builds test_timeout known_list
-export families_text
-export -f build_one build_options family_of run_one seed_hash
-export sources_text="${sources[*]}" verilator_text="${verilator_options[*]}" \
+export -f build_one build_options family_of family_sources run_one seed_hash
+export verilator_text="${verilator_options[*]}" \
   compile_text="${compile_options[*]}" coverage_text="${coverage_options[*]}"
 make_jobs=(-j "$jobs")
 if [[ " ${MAKEFLAGS:-} " == *jobserver* ]]; then

@@ -60,44 +60,26 @@ for id in "${ids[@]}"; do
   fi || { echo "FAIL: $id test ${test[$id]} is not listed"; exit 1; }
 done
 
-# Print the source list, top, checker folder and options of the testbench family of a
-# build, from the families table of dv/run_tests.sh, or nothing for a register file build
-family_of() {
-  local prefix rest
-  while read -r prefix rest; do
-    [ -n "$prefix" ] && [[ "$2" == "$prefix"* ]] && { echo "$rest"; return; }
-  done < <(sed -n "/<< 'TABLE'\$/,/^TABLE\$/p" "$1/dv/run_tests.sh" | sed '1d;$d')
-}
-
 # Build the top-level testbench, from the base objects of the build where they exist
 build_top() {
   local tree=$1 build=$2 make_jobs=$3 base=$out/base/obj-$2 options list top checkers extra
-  local sources binds groups
+  local sources groups
   [ -x "$tree/sim-$build" ] && return
   grep -q "^BUILD_$build :=" "$tree/builds.mk" || return
   read -r -a options <<< "$(printf 'p:\n\t$(info $(BUILD_$(NAME)))\n\t@:\n' |
     make -s --no-print-directory -f "$tree/builds.mk" -f - p NAME="$build" | tr -d '\\')"
-  read -r list top checkers extra <<< "$(family_of "$tree" "$build")"
+  read -r list top checkers extra <<< "$(family_of "$build")"
 
-  # Take the sources of the build's family, its bound checkers and the cover points kept
-  # beside its source list. The family keeps its own output groups, because the rename
-  # testbench's classes then compile in half the time and a mutant still changes only a
-  # model file.
+  # Take the sources of the build's family. A family keeps its own output groups,
+  # because the rename testbench's classes then compile in half the time and a mutant
+  # still changes only a model file. A build without its bound checkers fails, because
+  # its mutants would go without the checkers' kills.
+  mapfile -t sources < <(cd "$tree" && family_sources "$build")
+  [[ "${sources[*]}" == *_binds.sv* ]] || { echo "build $build: no bound checkers"; return 1; }
   groups=(--output-groups 8)
-  if [ -n "$list" ]; then
+  if [ "$list" != - ]; then
     groups=()
-    binds=$(cd "$tree" && ls "$checkers"/*_binds.sv 2> /dev/null | head -n 1)
-    sources=(-f "$list" $(cd "$tree" && ls "$checkers"/*.vlt 2> /dev/null)
-      $(cd "$tree" && ls "$checkers"/*.sv 2> /dev/null | grep -vx "$binds") $binds
-      $(cd "$tree" && ls "${list%/*}"/coverage/*.vlt 2> /dev/null)
-      $(cd "$tree" && ls "${list%/*}"/coverage/*.sv 2> /dev/null)
-      "-I$checkers" $extra)
-  else
-    top=pyr_tb_top
-    sources=(-f rtl/pyr.f dv/tb/pyr_tb_if.sv dv/env/pyr_tb_pkg.sv dv/tb/pyr_tb_top.sv
-      $(cd "$tree" && ls dv/*/*.vlt)
-      $(cd "$tree" && ls dv/checkers/*.sv dv/coverage/*.sv | grep -v pyr_binds)
-      dv/checkers/pyr_binds.sv)
+    sources+=("-I$checkers" $extra)
   fi
 
   (cd "$tree" && verilator --cc --exe --main --timing --assert -j 1 -fno-dfg \
@@ -116,17 +98,7 @@ build_top() {
     OPT_GLOBAL=-O0
 }
 export out
-export -f build_top family_of
-
-# Same seed hash as dv/run_tests.sh
-seed_hash() {
-  local hash=2166136261 i code
-  for ((i = 0; i < ${#1}; i++)); do
-    printf -v code '%d' "'${1:i:1}"
-    hash=$(((hash ^ code) * 16777619 & 0xFFFFFFFF))
-  done
-  echo $((hash & 0x7FFFFFFF))
-}
+export -f build_top
 
 # Build and run one test in a tree, and print its verdict
 run_test() {
@@ -201,10 +173,16 @@ run_mutant() {
     "${test[$id]}" "$commit" "${detail# }" > "$dir/result"
 }
 
-# Build the design without mutants and run each test on it
+# Copy the tree for the design without mutants
 rm -rf "$out/base" && mkdir -p "$out/base"
 git archive "$commit" rtl dv builds.mk | tar -x -C "$out/base" ||
   { echo "FAIL: the copy of the tree in $out/base failed"; exit 1; }
+
+# Take the testbench families of the commit
+source "$out/base/dv/families.sh" || { echo "FAIL: no testbench families in $commit"; exit 1; }
+export -f family_of family_sources
+
+# Run each test on the design without mutants
 for id in "${ids[@]}"; do
   [ -n "${baseline[${test[$id]}]:-}" ] && continue
   cost[${test[$id]}]=$SECONDS
