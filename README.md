@@ -168,7 +168,9 @@ threads of 64 registers at width 6 with one checkpoint and 9-bit ROB ids
 one written lane (ren_t6w3). The build int_default runs the integrated test,
 in which the rename engine's default build drives the register file block's
 default build. A test list line may end with plusargs for its run, and the
-runner picks the testbench from the build name (`ren_` and `int_`).
+runner picks the testbench from the build name (`ren_` and `int_`). The
+testbench families, their sources and the seed hash are kept in
+`dv/families.sh`, which both the test runner and the mutant runner read.
 
 ## Continuous integration
 
