@@ -70,9 +70,24 @@ module pyr_ren_dep #(
   endgenerate
 
   // Take the slots up to the first gap
+  // The run of valid slots is a parallel prefix of log2(W) AND steps, because
+  // the group arrives late and its slot bits fan out to every operand.
+  localparam PREFIX_STEPS = $clog2(WIDTH);
+
+  wire [(PREFIX_STEPS+1)*WIDTH-1:0] prefix;
+
+  assign prefix[0+:WIDTH] = s_ren_valid;
+  assign slot_valid = prefix[PREFIX_STEPS*WIDTH+:WIDTH];
+
   generate
-    for (i = 0; i < WIDTH; i = i + 1) begin : g_slot
-      assign slot_valid[i] = &s_ren_valid[i:0];
+    for (k = 0; k < PREFIX_STEPS; k = k + 1) begin : g_prefix
+      for (i = 0; i < WIDTH; i = i + 1) begin : g_slot
+        if (i >= (1 << k)) begin : g_join
+          assign prefix[(k+1)*WIDTH+i] = prefix[k*WIDTH+i] & prefix[k*WIDTH+i-(1<<k)];
+        end else begin : g_pass
+          assign prefix[(k+1)*WIDTH+i] = prefix[k*WIDTH+i];
+        end
+      end
     end
   endgenerate
 
@@ -81,6 +96,12 @@ module pyr_ren_dep #(
   assign src1_use = slot_valid & s_ren_src1_valid & src1_in_range;
   assign dest_use = slot_valid & s_ren_dest_valid & dest_in_range;
   assign ckpt_req = |(slot_valid & s_ren_ckpt);
+
+  // Qualify the destinations by range alone
+  // A slot in use has every slot below it in use, so the searches below a
+  // slot and the rank leave out the slot prefix. This keeps the late group
+  // valid off the register compares.
+  wire [WIDTH-1:0] dest_named = s_ren_dest_valid & dest_in_range;
 
   // Compare each source and destination with the destinations of other slots,
   // and keep the nearest one below
@@ -104,9 +125,9 @@ module pyr_ren_dep #(
         for (j = 0; j < i; j = j + 1) begin : g_writer
           wire [AREG_BITS-1:0] writer = s_ren_dest_areg[j*AREG_BITS+:AREG_BITS];
 
-          assign src0_hit[j] = dest_use[j] & (writer == src0_areg);
-          assign src1_hit[j] = dest_use[j] & (writer == src1_areg);
-          assign dest_hit[j] = dest_use[j] & (writer == dest_areg);
+          assign src0_hit[j] = dest_named[j] & (writer == src0_areg);
+          assign src1_hit[j] = dest_named[j] & (writer == src1_areg);
+          assign dest_hit[j] = dest_named[j] & (writer == dest_areg);
 
           if (j == i - 1) begin : g_adjacent
             assign src0_prod[i*WIDTH+j] = src0_use[i] & src0_hit[j];
@@ -138,7 +159,7 @@ module pyr_ren_dep #(
   // Rank each destination among those below it
   generate
     for (i = 0; i < WIDTH; i = i + 1) begin : g_rank
-      wire [COUNT_BITS-1:0] lower = count_below(dest_use, i);
+      wire [COUNT_BITS-1:0] lower = count_below(dest_named, i);
 
       for (k = 0; k < WIDTH; k = k + 1) begin : g_place
         localparam [COUNT_BITS-1:0] PLACE = k;
