@@ -63,10 +63,13 @@ Units
        the registered ready bits.
    * - ``pyr_ren_ready``
      - A ready bit per tag, set by the written lanes and cleared when the tag
-       is taken. Lookups for the source-ready stage and the queued groups.
+       is taken. Table reads for the source-ready stage, and the compare of
+       every stage and queued source tag with each lane tag.
    * - ``pyr_ren_out``
      - The source-ready stage register, the output queue, its drop on a flush,
-       the dispatch port and the room term of the ready rule.
+       the dispatch port and the room term of the ready rule. The lane valids
+       are merged here with the table reads and tag compares of
+       ``pyr_ren_ready``.
 
 Signals between units
 ---------------------
@@ -161,14 +164,18 @@ flush.
      - log
      - release walk pushes into the free list, written at the end of this
        cycle
-   * - ``stage_src*_tag``, ``stage_src*_written``
-     - out, ready
-     - the source tags of the source-ready stage, and whether each is set in
-       the ready table or on a written lane of this cycle
-   * - ``queue_src*_tag``, ``queue_src*_written``
-     - out, ready
-     - the source tags of each queue entry, and whether each is on a written
-       lane of this cycle
+   * - ``stage_src*_tag``, ``queue_src*_tag``
+     - out
+     - the source tags of the source-ready stage and of each queue entry, from
+       registers
+   * - ``stage_src*_table``
+     - ready
+     - the ready table bit of each stage source tag at the start of the cycle
+   * - ``stage_src*_match``, ``queue_src*_match``
+     - ready
+     - bit s x L + l, with L = ``WR_LANES``: the tag of lane l equals the tag
+       of source s, whether or not the lane is valid. ``pyr_ren_out`` applies
+       ``s_wr_valid`` to these bits itself, because the valids arrive late.
 
 Recovery timing
 ---------------

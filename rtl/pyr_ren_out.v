@@ -36,12 +36,17 @@ module pyr_ren_out #(
     // Ready lookups
     output wire [WIDTH*$clog2(PREGS)-1:0] stage_src0_tag,
     output wire [WIDTH*$clog2(PREGS)-1:0] stage_src1_tag,
-    input wire [WIDTH-1:0] stage_src0_written,
-    input wire [WIDTH-1:0] stage_src1_written,
+    input wire [WIDTH-1:0] stage_src0_table,
+    input wire [WIDTH-1:0] stage_src1_table,
+    input wire [WIDTH*WR_LANES-1:0] stage_src0_match,
+    input wire [WIDTH*WR_LANES-1:0] stage_src1_match,
     output wire [3*WIDTH*$clog2(PREGS)-1:0] queue_src0_tag,
     output wire [3*WIDTH*$clog2(PREGS)-1:0] queue_src1_tag,
-    input wire [3*WIDTH-1:0] queue_src0_written,
-    input wire [3*WIDTH-1:0] queue_src1_written,
+    input wire [3*WIDTH*WR_LANES-1:0] queue_src0_match,
+    input wire [3*WIDTH*WR_LANES-1:0] queue_src1_match,
+
+    // Written valids
+    input wire [WR_LANES-1:0] s_wr_valid,
 
     // Ready term
     output wire out_room_next,
@@ -98,6 +103,7 @@ module pyr_ren_out #(
   genvar group;
   genvar item;
   genvar position;
+  genvar source;
 
   // Find the sources produced inside their own group
   wire [WIDTH-1:0] src0_inside;
@@ -168,6 +174,32 @@ module pyr_ren_out #(
       localparam [ROB_BITS-1:0] OFFSET = slot;
 
       assign stage_rob[slot*ROB_BITS+:ROB_BITS] = stage_rob_reg + OFFSET;
+    end
+  endgenerate
+
+  // Merge the written lanes into the lookups
+  // Only this AND-OR and the queue move wait for the lane valids, which
+  // arrive late from the register file's flush gate.
+  localparam QUEUE_SOURCES = OUT_GROUPS * WIDTH;
+
+  wire [WIDTH-1:0] stage_src0_written;
+  wire [WIDTH-1:0] stage_src1_written;
+  wire [QUEUE_SOURCES-1:0] queue_src0_written;
+  wire [QUEUE_SOURCES-1:0] queue_src1_written;
+
+  generate
+    for (slot = 0; slot < WIDTH; slot = slot + 1) begin : g_stage_written
+      assign stage_src0_written[slot] =
+          stage_src0_table[slot] | |(stage_src0_match[slot*WR_LANES+:WR_LANES] & s_wr_valid);
+      assign stage_src1_written[slot] =
+          stage_src1_table[slot] | |(stage_src1_match[slot*WR_LANES+:WR_LANES] & s_wr_valid);
+    end
+
+    for (source = 0; source < QUEUE_SOURCES; source = source + 1) begin : g_queue_written
+      assign queue_src0_written[source] =
+          |(queue_src0_match[source*WR_LANES+:WR_LANES] & s_wr_valid);
+      assign queue_src1_written[source] =
+          |(queue_src1_match[source*WR_LANES+:WR_LANES] & s_wr_valid);
     end
   endgenerate
 

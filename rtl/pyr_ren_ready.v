@@ -25,33 +25,39 @@ module pyr_ren_ready #(
     // Source-ready stage lookup
     input wire [WIDTH*$clog2(PREGS)-1:0] stage_src0_tag,
     input wire [WIDTH*$clog2(PREGS)-1:0] stage_src1_tag,
-    output wire [WIDTH-1:0] stage_src0_written,
-    output wire [WIDTH-1:0] stage_src1_written,
+    output wire [WIDTH-1:0] stage_src0_table,
+    output wire [WIDTH-1:0] stage_src1_table,
+    output wire [WIDTH*WR_LANES-1:0] stage_src0_match,
+    output wire [WIDTH*WR_LANES-1:0] stage_src1_match,
 
     // Refresh of queued groups
     input wire [3*WIDTH*$clog2(PREGS)-1:0] queue_src0_tag,
     input wire [3*WIDTH*$clog2(PREGS)-1:0] queue_src1_tag,
-    output wire [3*WIDTH-1:0] queue_src0_written,
-    output wire [3*WIDTH-1:0] queue_src1_written
+    output wire [3*WIDTH*WR_LANES-1:0] queue_src0_match,
+    output wire [3*WIDTH*WR_LANES-1:0] queue_src1_match
 );
 
   `include "pyr_ren_defs.vh"
 
   localparam QUEUE_SOURCES = OUT_GROUPS * WIDTH;
+  localparam [PREGS-1:0] FIRST_TAG = 1;
 
   genvar slot;
+  genvar source;
+  genvar lane;
 
-  // Decode the written lanes. They need no reset gate, because the table, the
-  // stage and the queue all reset.
+  // Decode the written lanes
+  // Each lane's tag is decoded on its own and its valid is applied last,
+  // because the valids arrive late from the register file's flush gate. They
+  // need no reset gate, because the table, the stage and the queue all reset.
   reg [PREGS-1:0] written;
   integer write_lane;
 
   always @(*) begin
     written = {PREGS{1'b0}};
     for (write_lane = 0; write_lane < WR_LANES; write_lane = write_lane + 1) begin
-      if (s_wr_valid[write_lane]) begin
-        written[s_wr_tag[write_lane*TAG_BITS+:TAG_BITS]] = 1'b1;
-      end
+      written = written | ({PREGS{s_wr_valid[write_lane]}}
+          & (FIRST_TAG << s_wr_tag[write_lane*TAG_BITS+:TAG_BITS]));
     end
   end
 
@@ -81,42 +87,42 @@ module pyr_ren_ready #(
     end
   end
 
-  // Look up the stage sources in the table and this cycle's lanes
-  wire [PREGS-1:0] ready_now = ready_reg | written;
-
+  // Read the table at the stage sources
+  // This cycle's lanes are merged in pyr_ren_out, next to the register that
+  // takes the result, so the late lane valids pass no table read.
   generate
     for (slot = 0; slot < WIDTH; slot = slot + 1) begin : g_stage
-      assign stage_src0_written[slot] = ready_now[stage_src0_tag[slot*TAG_BITS+:TAG_BITS]];
-      assign stage_src1_written[slot] = ready_now[stage_src1_tag[slot*TAG_BITS+:TAG_BITS]];
+      assign stage_src0_table[slot] = ready_reg[stage_src0_tag[slot*TAG_BITS+:TAG_BITS]];
+      assign stage_src1_table[slot] = ready_reg[stage_src1_tag[slot*TAG_BITS+:TAG_BITS]];
     end
   endgenerate
 
-  // Compare the queued sources with the lanes
-  reg [QUEUE_SOURCES-1:0] queue_src0_hit;
-  reg [QUEUE_SOURCES-1:0] queue_src1_hit;
-  integer source;
-  integer match_lane;
+  // Compare the stage sources with the lane tags
+  generate
+    for (slot = 0; slot < WIDTH; slot = slot + 1) begin : g_stage_match
+      for (lane = 0; lane < WR_LANES; lane = lane + 1) begin : g_lane
+        wire [TAG_BITS-1:0] tag = s_wr_tag[lane*TAG_BITS+:TAG_BITS];
 
-  always @(*) begin
-    queue_src0_hit = {QUEUE_SOURCES{1'b0}};
-    queue_src1_hit = {QUEUE_SOURCES{1'b0}};
-    for (source = 0; source < QUEUE_SOURCES; source = source + 1) begin
-      for (match_lane = 0; match_lane < WR_LANES; match_lane = match_lane + 1) begin
-        if (s_wr_valid[match_lane]
-            && s_wr_tag[match_lane*TAG_BITS+:TAG_BITS]
-            == queue_src0_tag[source*TAG_BITS+:TAG_BITS]) begin
-          queue_src0_hit[source] = 1'b1;
-        end
-        if (s_wr_valid[match_lane]
-            && s_wr_tag[match_lane*TAG_BITS+:TAG_BITS]
-            == queue_src1_tag[source*TAG_BITS+:TAG_BITS]) begin
-          queue_src1_hit[source] = 1'b1;
-        end
+        assign stage_src0_match[slot*WR_LANES+lane] =
+            tag == stage_src0_tag[slot*TAG_BITS+:TAG_BITS];
+        assign stage_src1_match[slot*WR_LANES+lane] =
+            tag == stage_src1_tag[slot*TAG_BITS+:TAG_BITS];
       end
     end
-  end
+  endgenerate
 
-  assign queue_src0_written = queue_src0_hit;
-  assign queue_src1_written = queue_src1_hit;
+  // Compare the queued sources with the lane tags
+  generate
+    for (source = 0; source < QUEUE_SOURCES; source = source + 1) begin : g_queue_match
+      for (lane = 0; lane < WR_LANES; lane = lane + 1) begin : g_lane
+        wire [TAG_BITS-1:0] tag = s_wr_tag[lane*TAG_BITS+:TAG_BITS];
+
+        assign queue_src0_match[source*WR_LANES+lane] =
+            tag == queue_src0_tag[source*TAG_BITS+:TAG_BITS];
+        assign queue_src1_match[source*WR_LANES+lane] =
+            tag == queue_src1_tag[source*TAG_BITS+:TAG_BITS];
+      end
+    end
+  endgenerate
 
 endmodule

@@ -163,12 +163,14 @@ module pyr_rename #(
   // Ready lookups
   wire [WIDTH*TAG_BITS-1:0] stage_src0_tag;
   wire [WIDTH*TAG_BITS-1:0] stage_src1_tag;
-  wire [WIDTH-1:0] stage_src0_written;
-  wire [WIDTH-1:0] stage_src1_written;
+  wire [WIDTH-1:0] stage_src0_table;
+  wire [WIDTH-1:0] stage_src1_table;
+  wire [WIDTH*WR_LANES-1:0] stage_src0_match;
+  wire [WIDTH*WR_LANES-1:0] stage_src1_match;
   wire [OUT_GROUPS*WIDTH*TAG_BITS-1:0] queue_src0_tag;
   wire [OUT_GROUPS*WIDTH*TAG_BITS-1:0] queue_src1_tag;
-  wire [OUT_GROUPS*WIDTH-1:0] queue_src0_written;
-  wire [OUT_GROUPS*WIDTH-1:0] queue_src1_written;
+  wire [OUT_GROUPS*WIDTH*WR_LANES-1:0] queue_src0_match;
+  wire [OUT_GROUPS*WIDTH*WR_LANES-1:0] queue_src1_match;
 
   pyr_ren_dep #(
       .THREADS(THREADS),
@@ -363,12 +365,14 @@ module pyr_rename #(
       .new_tag(new_tag),
       .stage_src0_tag(stage_src0_tag),
       .stage_src1_tag(stage_src1_tag),
-      .stage_src0_written(stage_src0_written),
-      .stage_src1_written(stage_src1_written),
+      .stage_src0_table(stage_src0_table),
+      .stage_src1_table(stage_src1_table),
+      .stage_src0_match(stage_src0_match),
+      .stage_src1_match(stage_src1_match),
       .queue_src0_tag(queue_src0_tag),
       .queue_src1_tag(queue_src1_tag),
-      .queue_src0_written(queue_src0_written),
-      .queue_src1_written(queue_src1_written)
+      .queue_src0_match(queue_src0_match),
+      .queue_src1_match(queue_src1_match)
   );
 
   pyr_ren_out #(
@@ -401,12 +405,15 @@ module pyr_rename #(
       .s_flush_thread(s_flush_thread),
       .stage_src0_tag(stage_src0_tag),
       .stage_src1_tag(stage_src1_tag),
-      .stage_src0_written(stage_src0_written),
-      .stage_src1_written(stage_src1_written),
+      .stage_src0_table(stage_src0_table),
+      .stage_src1_table(stage_src1_table),
+      .stage_src0_match(stage_src0_match),
+      .stage_src1_match(stage_src1_match),
       .queue_src0_tag(queue_src0_tag),
       .queue_src1_tag(queue_src1_tag),
-      .queue_src0_written(queue_src0_written),
-      .queue_src1_written(queue_src1_written),
+      .queue_src0_match(queue_src0_match),
+      .queue_src1_match(queue_src1_match),
+      .s_wr_valid(s_wr_valid),
       .out_room_next(out_room_next),
       .m_disp_valid(m_disp_valid),
       .m_disp_ready(m_disp_ready),

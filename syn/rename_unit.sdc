@@ -68,10 +68,13 @@ crossing 0.55 {flush_take}
 crossing 0.60 {ren_keep}
 
 # Ready lookups
-# Each flag is set from the ready table or from a tag compare with this
-# cycle's written lanes, whose valid arrives at 0.65. In pyr_ren_out only the
-# ready-bit merge and the queue move remain before the register.
-crossing 0.80 {stage_src0_written stage_src1_written queue_src0_written queue_src1_written}
+# pyr_ren_ready compares every stage and queue source tag, which leave
+# registers, with each lane tag at 0.20, and reads the table at each stage
+# tag through a select of PREGS to 1. Neither waits for a lane valid, which
+# arrives at 0.65, so the AND-OR with the valids is placed in pyr_ren_out
+# next to the register that takes the ready bits.
+crossing 0.40 {stage_src0_match stage_src1_match queue_src0_match queue_src1_match}
+crossing 0.50 {stage_src0_table stage_src1_table}
 
 # Ready terms
 # The free list count after this cycle's pops and pushes, and the queue count
