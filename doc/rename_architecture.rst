@@ -63,13 +63,12 @@ Units
        the registered ready bits.
    * - ``pyr_ren_ready``
      - A ready bit per tag, set by the written lanes and cleared when the tag
-       is taken. Table reads for the source-ready stage, and the compare of
-       every stage and queued source tag with each lane tag.
+       is taken, and its read at the source tags of the source-ready stage.
    * - ``pyr_ren_out``
      - The source-ready stage register, the output queue, its drop on a flush,
-       the dispatch port and the room term of the ready rule. The lane valids
-       are merged here with the table reads and tag compares of
-       ``pyr_ren_ready``.
+       the dispatch port and the room term of the ready rule. The sources of
+       the stage and the queue are compared here with this cycle's written
+       lanes, and the lane valids are applied last.
 
 Signals between units
 ---------------------
@@ -164,18 +163,14 @@ flush.
      - log
      - release walk pushes into the free list, written at the end of this
        cycle
-   * - ``stage_src*_tag``, ``queue_src*_tag``
+   * - ``stage_src*_tag``
      - out
-     - the source tags of the source-ready stage and of each queue entry, from
-       registers
+     - the source tags of the source-ready stage, from registers
    * - ``stage_src*_table``
      - ready
-     - the ready table bit of each stage source tag at the start of the cycle
-   * - ``stage_src*_match``, ``queue_src*_match``
-     - ready
-     - bit s x L + l, with L = ``WR_LANES``: the tag of lane l equals the tag
-       of source s, whether or not the lane is valid. ``pyr_ren_out`` applies
-       ``s_wr_valid`` to these bits itself, because the valids arrive late.
+     - the ready table bit of each stage source tag at the start of the
+       cycle. It leaves out this cycle's written lanes, which ``pyr_ren_out``
+       adds.
 
 Recovery timing
 ---------------

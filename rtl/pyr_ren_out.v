@@ -38,15 +38,10 @@ module pyr_ren_out #(
     output wire [WIDTH*$clog2(PREGS)-1:0] stage_src1_tag,
     input wire [WIDTH-1:0] stage_src0_table,
     input wire [WIDTH-1:0] stage_src1_table,
-    input wire [WIDTH*WR_LANES-1:0] stage_src0_match,
-    input wire [WIDTH*WR_LANES-1:0] stage_src1_match,
-    output wire [3*WIDTH*$clog2(PREGS)-1:0] queue_src0_tag,
-    output wire [3*WIDTH*$clog2(PREGS)-1:0] queue_src1_tag,
-    input wire [3*WIDTH*WR_LANES-1:0] queue_src0_match,
-    input wire [3*WIDTH*WR_LANES-1:0] queue_src1_match,
 
-    // Written valids
+    // Written tags
     input wire [WR_LANES-1:0] s_wr_valid,
+    input wire [WR_LANES*$clog2(PREGS)-1:0] s_wr_tag,
 
     // Ready term
     output wire out_room_next,
@@ -99,11 +94,14 @@ module pyr_ren_out #(
   localparam SRC1_READY_AT = SRC0_READY_AT + WIDTH;
   localparam FLAG_BITS = SRC1_READY_AT + WIDTH;
 
+  localparam QUEUE_SOURCES = OUT_GROUPS * WIDTH;
+
   genvar slot;
   genvar group;
   genvar item;
   genvar position;
   genvar source;
+  genvar lane;
 
   // Find the sources produced inside their own group
   wire [WIDTH-1:0] src0_inside;
@@ -177,29 +175,32 @@ module pyr_ren_out #(
     end
   endgenerate
 
-  // Merge the written lanes into the lookups
-  // Only this AND-OR and the queue move wait for the lane valids, which
-  // arrive late from the register file's flush gate.
-  localparam QUEUE_SOURCES = OUT_GROUPS * WIDTH;
-
+  // Look up the sources in this cycle's lanes
+  // The tags are compared first and the lane valids applied last, in one
+  // AND-OR next to the register, because the valids arrive late from the
+  // register file's flush gate.
   wire [WIDTH-1:0] stage_src0_written;
   wire [WIDTH-1:0] stage_src1_written;
+  wire [QUEUE_SOURCES*TAG_BITS-1:0] queue_src0_tag;
+  wire [QUEUE_SOURCES*TAG_BITS-1:0] queue_src1_tag;
   wire [QUEUE_SOURCES-1:0] queue_src0_written;
   wire [QUEUE_SOURCES-1:0] queue_src1_written;
 
+  // Compare the stage sources with the lane tags, valids last
   generate
     for (slot = 0; slot < WIDTH; slot = slot + 1) begin : g_stage_written
-      assign stage_src0_written[slot] =
-          stage_src0_table[slot] | |(stage_src0_match[slot*WR_LANES+:WR_LANES] & s_wr_valid);
-      assign stage_src1_written[slot] =
-          stage_src1_table[slot] | |(stage_src1_match[slot*WR_LANES+:WR_LANES] & s_wr_valid);
-    end
+      wire [WR_LANES-1:0] src0_match;
+      wire [WR_LANES-1:0] src1_match;
 
-    for (source = 0; source < QUEUE_SOURCES; source = source + 1) begin : g_queue_written
-      assign queue_src0_written[source] =
-          |(queue_src0_match[source*WR_LANES+:WR_LANES] & s_wr_valid);
-      assign queue_src1_written[source] =
-          |(queue_src1_match[source*WR_LANES+:WR_LANES] & s_wr_valid);
+      for (lane = 0; lane < WR_LANES; lane = lane + 1) begin : g_lane
+        wire [TAG_BITS-1:0] tag = s_wr_tag[lane*TAG_BITS+:TAG_BITS];
+
+        assign src0_match[lane] = tag == stage_src0_tag_reg[slot*TAG_BITS+:TAG_BITS];
+        assign src1_match[lane] = tag == stage_src1_tag_reg[slot*TAG_BITS+:TAG_BITS];
+      end
+
+      assign stage_src0_written[slot] = stage_src0_table[slot] | |(src0_match & s_wr_valid);
+      assign stage_src1_written[slot] = stage_src1_table[slot] | |(src1_match & s_wr_valid);
     end
   endgenerate
 
@@ -245,6 +246,24 @@ module pyr_ren_out #(
           queue_data_reg[group*DATA_BITS+SRC1_TAG_AT+:WIDTH*TAG_BITS];
       assign queue_flag[group*FLAG_BITS+:FLAG_BITS] =
           flag | {src1_hit, src0_hit, {SRC0_READY_AT{1'b0}}};
+    end
+  endgenerate
+
+  // Compare the queued sources with the lane tags, valids last
+  generate
+    for (source = 0; source < QUEUE_SOURCES; source = source + 1) begin : g_queue_written
+      wire [WR_LANES-1:0] src0_match;
+      wire [WR_LANES-1:0] src1_match;
+
+      for (lane = 0; lane < WR_LANES; lane = lane + 1) begin : g_lane
+        wire [TAG_BITS-1:0] tag = s_wr_tag[lane*TAG_BITS+:TAG_BITS];
+
+        assign src0_match[lane] = tag == queue_src0_tag[source*TAG_BITS+:TAG_BITS];
+        assign src1_match[lane] = tag == queue_src1_tag[source*TAG_BITS+:TAG_BITS];
+      end
+
+      assign queue_src0_written[source] = |(src0_match & s_wr_valid);
+      assign queue_src1_written[source] = |(src1_match & s_wr_valid);
     end
   endgenerate
 

@@ -26,25 +26,14 @@ module pyr_ren_ready #(
     input wire [WIDTH*$clog2(PREGS)-1:0] stage_src0_tag,
     input wire [WIDTH*$clog2(PREGS)-1:0] stage_src1_tag,
     output wire [WIDTH-1:0] stage_src0_table,
-    output wire [WIDTH-1:0] stage_src1_table,
-    output wire [WIDTH*WR_LANES-1:0] stage_src0_match,
-    output wire [WIDTH*WR_LANES-1:0] stage_src1_match,
-
-    // Refresh of queued groups
-    input wire [3*WIDTH*$clog2(PREGS)-1:0] queue_src0_tag,
-    input wire [3*WIDTH*$clog2(PREGS)-1:0] queue_src1_tag,
-    output wire [3*WIDTH*WR_LANES-1:0] queue_src0_match,
-    output wire [3*WIDTH*WR_LANES-1:0] queue_src1_match
+    output wire [WIDTH-1:0] stage_src1_table
 );
 
   `include "pyr_ren_defs.vh"
 
-  localparam QUEUE_SOURCES = OUT_GROUPS * WIDTH;
   localparam [PREGS-1:0] FIRST_TAG = 1;
 
   genvar slot;
-  genvar source;
-  genvar lane;
 
   // Decode the written lanes
   // Each lane's tag is decoded on its own and its valid is applied last,
@@ -88,40 +77,13 @@ module pyr_ren_ready #(
   end
 
   // Read the table at the stage sources
-  // This cycle's lanes are merged in pyr_ren_out, next to the register that
-  // takes the result, so the late lane valids pass no table read.
+  // This cycle's lanes are compared and merged in pyr_ren_out, next to the
+  // register that takes the result, so the late lane valids pass no table
+  // read.
   generate
     for (slot = 0; slot < WIDTH; slot = slot + 1) begin : g_stage
       assign stage_src0_table[slot] = ready_reg[stage_src0_tag[slot*TAG_BITS+:TAG_BITS]];
       assign stage_src1_table[slot] = ready_reg[stage_src1_tag[slot*TAG_BITS+:TAG_BITS]];
-    end
-  endgenerate
-
-  // Compare the stage sources with the lane tags
-  generate
-    for (slot = 0; slot < WIDTH; slot = slot + 1) begin : g_stage_match
-      for (lane = 0; lane < WR_LANES; lane = lane + 1) begin : g_lane
-        wire [TAG_BITS-1:0] tag = s_wr_tag[lane*TAG_BITS+:TAG_BITS];
-
-        assign stage_src0_match[slot*WR_LANES+lane] =
-            tag == stage_src0_tag[slot*TAG_BITS+:TAG_BITS];
-        assign stage_src1_match[slot*WR_LANES+lane] =
-            tag == stage_src1_tag[slot*TAG_BITS+:TAG_BITS];
-      end
-    end
-  endgenerate
-
-  // Compare the queued sources with the lane tags
-  generate
-    for (source = 0; source < QUEUE_SOURCES; source = source + 1) begin : g_queue_match
-      for (lane = 0; lane < WR_LANES; lane = lane + 1) begin : g_lane
-        wire [TAG_BITS-1:0] tag = s_wr_tag[lane*TAG_BITS+:TAG_BITS];
-
-        assign queue_src0_match[source*WR_LANES+lane] =
-            tag == queue_src0_tag[source*TAG_BITS+:TAG_BITS];
-        assign queue_src1_match[source*WR_LANES+lane] =
-            tag == queue_src1_tag[source*TAG_BITS+:TAG_BITS];
-      end
     end
   endgenerate
 

@@ -165,12 +165,6 @@ module pyr_rename #(
   wire [WIDTH*TAG_BITS-1:0] stage_src1_tag;
   wire [WIDTH-1:0] stage_src0_table;
   wire [WIDTH-1:0] stage_src1_table;
-  wire [WIDTH*WR_LANES-1:0] stage_src0_match;
-  wire [WIDTH*WR_LANES-1:0] stage_src1_match;
-  wire [OUT_GROUPS*WIDTH*TAG_BITS-1:0] queue_src0_tag;
-  wire [OUT_GROUPS*WIDTH*TAG_BITS-1:0] queue_src1_tag;
-  wire [OUT_GROUPS*WIDTH*WR_LANES-1:0] queue_src0_match;
-  wire [OUT_GROUPS*WIDTH*WR_LANES-1:0] queue_src1_match;
 
   pyr_ren_dep #(
       .THREADS(THREADS),
@@ -366,13 +360,7 @@ module pyr_rename #(
       .stage_src0_tag(stage_src0_tag),
       .stage_src1_tag(stage_src1_tag),
       .stage_src0_table(stage_src0_table),
-      .stage_src1_table(stage_src1_table),
-      .stage_src0_match(stage_src0_match),
-      .stage_src1_match(stage_src1_match),
-      .queue_src0_tag(queue_src0_tag),
-      .queue_src1_tag(queue_src1_tag),
-      .queue_src0_match(queue_src0_match),
-      .queue_src1_match(queue_src1_match)
+      .stage_src1_table(stage_src1_table)
   );
 
   pyr_ren_out #(
@@ -407,13 +395,8 @@ module pyr_rename #(
       .stage_src1_tag(stage_src1_tag),
       .stage_src0_table(stage_src0_table),
       .stage_src1_table(stage_src1_table),
-      .stage_src0_match(stage_src0_match),
-      .stage_src1_match(stage_src1_match),
-      .queue_src0_tag(queue_src0_tag),
-      .queue_src1_tag(queue_src1_tag),
-      .queue_src0_match(queue_src0_match),
-      .queue_src1_match(queue_src1_match),
       .s_wr_valid(s_wr_valid),
+      .s_wr_tag(s_wr_tag),
       .out_room_next(out_room_next),
       .m_disp_valid(m_disp_valid),
       .m_disp_ready(m_disp_ready),

@@ -24,12 +24,11 @@ set registered_arrival 0.20
 # Pipeline registers
 # These leave their registers with no logic after the flop: the commit stage
 # of pyr_ren_log, each thread's oldest id in flight, the restore point held
-# for F + 1 in pyr_ren_ckpt, and the source tags of the source-ready stage and
-# the output queue.
+# for F + 1 in pyr_ren_ckpt, and the source tags of the source-ready stage.
 crossing 0.15 {cmt_write_valid cmt_write_thread cmt_write_areg cmt_write_tag cmt_free_tag}
 crossing 0.15 {cmt_push_valid cmt_push_tag}
 crossing 0.15 {head restore_valid restore_thread restore_ckpt}
-crossing 0.15 {stage_src0_tag stage_src1_tag queue_src0_tag queue_src1_tag}
+crossing 0.15 {stage_src0_tag stage_src1_tag}
 
 # Recovery reads
 # The restore map and its first id are a one-hot select of the checkpoint
@@ -67,13 +66,11 @@ crossing 0.70 {src0_tag src1_tag old_tag}
 crossing 0.55 {flush_take}
 crossing 0.60 {ren_keep}
 
-# Ready lookups
-# pyr_ren_ready compares every stage and queue source tag, which leave
-# registers, with each lane tag at 0.20, and reads the table at each stage
-# tag through a select of PREGS to 1. Neither waits for a lane valid, which
-# arrives at 0.65, so the AND-OR with the valids is placed in pyr_ren_out
-# next to the register that takes the ready bits.
-crossing 0.40 {stage_src0_match stage_src1_match queue_src0_match queue_src1_match}
+# Ready table reads
+# pyr_ren_ready reads the table at each registered stage source tag through a
+# select of PREGS to 1. The compare with this cycle's lanes and the AND-OR
+# with their valids, which arrive at 0.65, are placed in pyr_ren_out next to
+# the stage and queue registers, so no lane crosses between the two units.
 crossing 0.50 {stage_src0_table stage_src1_table}
 
 # Ready terms
