@@ -141,12 +141,15 @@ module pyr_ren_dep #(
         end
       end
 
+      // Take a higher slot as in use from the valid bits above slot i alone.
+      // The result is gated by slot i's own use, and the short run keeps the
+      // lower slot bits off the compares.
       if (i < WIDTH - 1) begin : g_above
         wire [WIDTH-1:i+1] later_hit;
 
         for (j = i + 1; j < WIDTH; j = j + 1) begin : g_writer
-          assign later_hit[j] =
-              dest_use[j] & (s_ren_dest_areg[j*AREG_BITS+:AREG_BITS] == dest_areg);
+          assign later_hit[j] = (&s_ren_valid[j:i+1]) & dest_named[j]
+              & (s_ren_dest_areg[j*AREG_BITS+:AREG_BITS] == dest_areg);
         end
 
         assign dest_last[i] = dest_use[i] & ~|later_hit;
