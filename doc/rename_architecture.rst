@@ -63,10 +63,12 @@ Units
        the registered ready bits.
    * - ``pyr_ren_ready``
      - A ready bit per tag, set by the written lanes and cleared when the tag
-       is taken. Lookups for the source-ready stage and the queued groups.
+       is taken, and its read at the source tags of the source-ready stage.
    * - ``pyr_ren_out``
      - The source-ready stage register, the output queue, its drop on a flush,
-       the dispatch port and the room term of the ready rule.
+       the dispatch port and the room term of the ready rule. The sources of
+       the stage and the queue are compared here with this cycle's written
+       lanes, and the lane valids are applied last.
 
 Signals between units
 ---------------------
@@ -161,14 +163,14 @@ flush.
      - log
      - release walk pushes into the free list, written at the end of this
        cycle
-   * - ``stage_src*_tag``, ``stage_src*_written``
-     - out, ready
-     - the source tags of the source-ready stage, and whether each is set in
-       the ready table or on a written lane of this cycle
-   * - ``queue_src*_tag``, ``queue_src*_written``
-     - out, ready
-     - the source tags of each queue entry, and whether each is on a written
-       lane of this cycle
+   * - ``stage_src*_tag``
+     - out
+     - the source tags of the source-ready stage, from registers
+   * - ``stage_src*_table``
+     - ready
+     - the ready table bit of each stage source tag at the start of the
+       cycle. It leaves out this cycle's written lanes, which ``pyr_ren_out``
+       adds.
 
 Recovery timing
 ---------------
