@@ -77,9 +77,8 @@ unless a build is named.
      - The flush must name a micro-op shown in an earlier cycle or the last
        committed one. The protocol checker flags a flush that names a
        micro-op still inside the engine.
-     - the protocol checker's ``flush_unshown`` rule, which was seen to fire
-       on a scratch environment that broke it when the checker was written.
-       No test in the list breaks this rule.
+     - the protocol checker's ``flush_unshown`` rule, broken on purpose by
+       ``protocol_errors`` on ``ren_default`` and ``ren_t6w3``
    * - A commit in cycle F and a flush of the same thread in F that restores
        from the committed map. The commit's move into the committed map lands
        at the end of F + 1, and a restore that read the register in F + 1

@@ -85,6 +85,9 @@ class pyr_ren_ref_model;
   int reset_cycle = -10;
   pyr_ren_status status;
 
+  // A directed test that commits micro-ops not yet shown on purpose
+  bit allow_unshown_commit;
+
   // Statistics
   longint cycles;
   longint renamed;
@@ -559,6 +562,7 @@ class pyr_ren_ref_model;
     u.show_cycle = now;
     if (!u.dest_valid) return;
     claim_tag(u, s.dest_tag[p], name);
+    if (u.committed && u.dest_tag >= 0) tag_state[u.dest_tag] = COMMITTED;
   endfunction
 
   // A destination tag must have been free when its group was taken
@@ -605,17 +609,21 @@ class pyr_ren_ref_model;
         return;
       end
       u = log[thread].pop_front();
-      if (!u.shown) error($sformatf("%s committed before it was shown", u.describe()));
+      if (!u.shown && !allow_unshown_commit)
+        error($sformatf("%s committed before it was shown", u.describe()));
       u.committed = 1;
       u.commit_cycle = now;
       u.group.last_commit = now;
       last_cmt[thread] = u.rob;
       committed++;
-      if (!u.dest_valid || u.dest_tag < 0) continue;
+      if (!u.dest_valid) continue;
       release_tag(tag_of(cmap[thread][u.dest_areg], thread, u.dest_areg), now + 2, now + 2);
+      cmap[thread][u.dest_areg] = u;
+
+      // The tag of a micro-op not yet shown enters the committed map at its show
+      if (u.dest_tag < 0) continue;
       tag_state[u.dest_tag] = COMMITTED;
       tag_owner[u.dest_tag] = u;
-      cmap[thread][u.dest_areg] = u;
     end
   endfunction
 

@@ -180,6 +180,102 @@ class pyr_ren_test_protocol_errors extends pyr_ren_test_directed;
     confirm_window(0, "after the ignored flushes");
   endtask
 
+  // Let every micro-op of the thread commit and every walk end
+  task quiet();
+    auto_execute(1);
+    auto_commit(1);
+    wait_idle();
+    auto_commit(0);
+    auto_execute(0);
+  endtask
+
+  // Number of micro-ops shown from one cycle to another
+  function int shown_between(int from, int to);
+    int count = 0;
+    for (int c = from; c <= to; c++) begin
+      pyr_ren_sample s = sample_at(c);
+      if (s != null) count += s.shown;
+    end
+    return count;
+  endfunction
+
+  task flush_inside();
+    pyr_ren_group g;
+    pyr_ren_group younger;
+    pyr_ren_group reader;
+    pyr_ren_uop writers[];
+    int flush_cycle;
+    int named;
+    quiet();
+
+    // Hold two groups in the engine and flush inside the older one
+    phase("flush naming a micro-op still inside the engine");
+    down_force(0, 0);
+    offer(0, {op(-1, -1, 1), op(-1, -1, 2), op(-1, -1, 3)}, g);
+    offer(0, {op(-1, -1, 4)}, younger);
+    wait_cycles(2);
+    named = g.uops[1].rob;
+    flush_cycle = now() + 1;
+    flush(0, named);
+    down_force(0, -1);
+    wait_cycles(12);
+    expect_that(g.taken && younger.taken && g.show_cycle < 0 && younger.show_cycle < 0 &&
+                shown_between(flush_cycle, now()) == 0, $sformatf(
+                "flush at id %0d inside the engine: neither group shown after it", named));
+    expect_that(env.model.in_flight(0) == 2, $sformatf(
+                "two micro-ops stay in flight, never shown (model holds %0d)",
+                env.model.in_flight(0)));
+
+    // Remove them with a flush at the last commit, then read the mappings
+    // from before the two groups
+    confirm_window(0, "after the flush inside the engine");
+    map_before(0, writers);
+    reader = offer_at(-1, 0, {op(1, 2, -1), op(3, 4, -1)});
+    wait_shown(reader);
+    expect_sources(reader, writers, "after the flush inside the engine");
+  endtask
+
+  task commit_inside();
+    pyr_ren_group g;
+    pyr_ren_group reader;
+    pyr_ren_shown seen;
+    int first;
+    quiet();
+
+    // Commit both micro-ops of a group held in the engine, one in its
+    // source-ready stage and one in the output queue
+    phase("commit of micro-ops not yet shown");
+    down_force(0, 0);
+    offer(0, {op(-1, -1, 5), op(-1, -1, 6)}, g);
+    first = g.take_cycle + 1;
+    env.model.allow_unshown_commit = 1;
+    void'(commit_at(first, 0, 1));
+    void'(commit_at(first + 2, 0, 1));
+    wait_until(first + 3);
+    env.model.allow_unshown_commit = 0;
+    expect_that(g.uops[0].committed && g.uops[1].committed && g.show_cycle < 0,
+                "both micro-ops committed while the group is inside the engine");
+    down_force(0, -1);
+    wait_shown(g);
+    expect_that(g.show_cycle > first + 2, $sformatf(
+                "group shown in cycle %0d after its commits", g.show_cycle));
+
+    // The committed map now holds the group's tags
+    quiet();
+    confirm_window(0, "after the commit before the show");
+    reader = offer_at(-1, 0, {op(5, 6, -1)});
+    wait_shown(reader);
+    seen = shown_of(reader);
+    if (seen == null) begin
+      fail("commit before the show: reader not shown");
+      return;
+    end
+    expect_that(seen.src_tag[0][0] == g.uops[0].dest_tag &&
+                seen.src_tag[0][1] == g.uops[1].dest_tag, $sformatf(
+                "r5 and r6 read tags %0d and %0d, committed before the show as %0d and %0d",
+                seen.src_tag[0][0], seen.src_tag[0][1], g.uops[0].dest_tag, g.uops[1].dest_tag));
+  endtask
+
   task write_free();
     int tags[$];
     int hits[$];
@@ -221,8 +317,8 @@ class pyr_ren_test_protocol_errors extends pyr_ren_test_directed;
   endtask
 
   virtual task body();
-    string rules[$] = '{"ren_gap", "ren_not_ready", "cmt_gap", "cmt_order", "cmt_excess",
-                        "flush_window", "wr_free"};
+    string rules[$] = '{"ren_gap", "ren_not_ready", "cmt_gap", "cmt_order", "cmt_unshown",
+                        "cmt_excess", "flush_window", "flush_unshown", "wr_free"};
     wide_thread = (1 << cfg.thread_bits()) > cfg.threads;
     wide_areg = (1 << cfg.areg_bits()) > cfg.aregs;
     if (wide_areg) rules.push_back("ren_areg");
@@ -236,6 +332,8 @@ class pyr_ren_test_protocol_errors extends pyr_ren_test_directed;
     if (wide_areg) areg_range();
     commit_errors();
     flush_errors();
+    flush_inside();
+    commit_inside();
     write_free();
 
     // Check that legal random traffic still passes
