@@ -246,8 +246,16 @@ class pyr_ren_ref_model;
     bit any;
     if (p == null || p.cycle != s.cycle - 1) return;
 
-    // Learn whether the group kept in the previous cycle took a checkpoint
+    // Learn whether the group kept in the previous cycle took a checkpoint,
+    // and check it against the checkpoints its thread held
     if (p.kept != null && p.kept.ckpt_req) begin
+      int due = ckpt_due(p.kept);
+      string outcome = s.perf_ckpt_miss ? "missed" : "took";
+      string owed = (due == 1) ? "one" : "none";
+      if (due >= 0 && due != (s.perf_ckpt_miss ? 0 : 1))
+        error($sformatf(
+              "group %s %s a checkpoint, but the interface gives it %s", p.kept.describe(), outcome, owed
+              ));
       p.kept.got_ckpt = s.perf_ckpt_miss ? 0 : 1;
       if (!s.perf_ckpt_miss) ckpt_groups[p.kept.thread].push_back(p.kept);
       if (s.perf_ckpt_miss) ckpt_missed++;
@@ -627,6 +635,29 @@ class pyr_ren_ref_model;
     end
   endfunction
 
+  // Whether a group's checkpoint is held in a cycle: 1 held, 0 released,
+  // -1 open, because the release cycle after a commit or flush is not given
+  function int ckpt_state(pyr_ren_group g, int now);
+    pyr_ren_uop first = g.uops[0];
+    if (first.committed && first.commit_cycle < now) return (first.commit_cycle + 3 <= now) ? 0 : -1;
+    if (first.removed && first.remove_cycle < now) return (first.remove_cycle + 2 <= now) ? 0 : -1;
+    return 1;
+  endfunction
+
+  // Checkpoint due to a group taken with a request: 1 taken, 0 missed, -1 open
+  function int ckpt_due(pyr_ren_group g);
+    int held = 0;
+    int open = 0;
+    foreach (ckpt_groups[g.thread][i]) begin
+      int state = ckpt_state(ckpt_groups[g.thread][i], g.take_cycle);
+      if (state == 1) held++;
+      else if (state < 0) open++;
+    end
+    if (held >= cfg.ckpts) return 0;
+    if (held + open < cfg.ckpts) return 1;
+    return -1;
+  endfunction
+
   // Forget checkpointed groups that are gone from flight for two cycles
   local function void prune_ckpt_groups(int thread, int now);
     while (ckpt_groups[thread].size() > 0) begin
@@ -654,6 +685,7 @@ class pyr_ren_ref_model;
     int held = 0;
     int tail = next_rob[thread];
     int end_rob = tail;
+    bit in_flight_ckpt = 0;
     int limit = 1 << (cfg.rob_bits - 1);
     if (!flush_legal(thread, rob)) return 0;
     prune_ckpt_groups(thread, now);
@@ -665,20 +697,21 @@ class pyr_ren_ref_model;
       int start_distance = cfg.rob_distance(lc, u.rob);
       if (u.slot != 0 || u.group.got_ckpt != 1) continue;
       if (start_distance > cfg.rob_distance(lc, cfg.rob_add(rob, 1))) continue;
+      in_flight_ckpt = 1;
       if (cfg.rob_distance(cfg.rob_add(u.rob, -1), rob) < entries)
         entries = cfg.rob_distance(cfg.rob_add(u.rob, -1), rob);
     end
 
-    // The release time of a committed group's checkpoint is not specified, so
-    // without a checkpoint in flight the engine may restore from such a
-    // group, which is older than the committed map
-    if (entries == cfg.rob_distance(lc, rob)) begin
+    // A checkpoint is released within two cycles after its group's first
+    // micro-op commits, so without a checkpoint in flight the engine may
+    // still restore from one released late, which is older than the
+    // committed map
+    if (!in_flight_ckpt) begin
       foreach (ckpt_groups[thread][i]) begin
         pyr_ren_group g = ckpt_groups[thread][i];
         int stale = cfg.rob_distance(cfg.rob_add(g.first_rob(), -1), rob);
-        bit gone = 1;
-        foreach (g.uops[j]) gone &= g.uops[j].removed || g.uops[j].committed;
-        if ((gone && g.last_commit < now - 1) || g.uops[0].removed) continue;
+        pyr_ren_uop first = g.uops[0];
+        if (first.removed || !first.committed || first.commit_cycle + 3 <= now) continue;
         if (stale > entries && stale < limit) entries = stale;
       end
     end
