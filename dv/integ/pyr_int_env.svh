@@ -65,6 +65,14 @@ class pyr_int_env;
   int reset_last = -1;
   bit rst_now = 1;
   bit rst_before = 1;
+  bit powered;
+  int resets;
+
+  // Mid-traffic resets and the flush of the first cycle after each
+  int traffic_resets;
+  bit junk_in_reset;
+  int reset_flush_thread = -1;
+  int reset_flush_cycle = -1;
 
   // Watchdog
   int hang_limit = 2000;
@@ -229,7 +237,7 @@ class pyr_int_env;
     bit any_shown = 0;
     for (int t = 0; t < cfg.threads; t++) begin
       any_ready |= ren_ready[t];
-      all_ready &= ren_ready[t];
+      if (t != reset_flush_thread) all_ready &= ren_ready[t];
     end
     for (int p = 0; p < cfg.issue_width; p++) any_shown |= disp_valid[p];
     if (rst_now && any_ready) error("s_ren_ready is high while rst is high");
@@ -237,6 +245,18 @@ class pyr_int_env;
     if (after_reset == 1 && any_ready) error("s_ren_ready is high in the first cycle after reset");
     if (after_reset == 2 && !all_ready)
       error("s_ren_ready is not high for every thread in the second cycle after reset");
+
+    // The thread flushed in the first cycle after reset has nothing to redo
+    if (reset_flush_thread < 0 || rst_now) return;
+    if (cycle == reset_flush_cycle + 1 && ren_ready[reset_flush_thread])
+      error($sformatf("s_ren_ready[%0d] is high in the cycle after its flush at cycle %0d",
+                      reset_flush_thread, reset_flush_cycle));
+    if (cycle == reset_flush_cycle + 3) begin
+      if (!ren_ready[reset_flush_thread])
+        error($sformatf("s_ren_ready[%0d] is still low at F + 3 after its flush at cycle %0d",
+                        reset_flush_thread, reset_flush_cycle));
+      reset_flush_thread = -1;
+    end
   endfunction
 
   // Writes the monitor saw in the previous cycle, named by this cycle's completions
@@ -774,6 +794,75 @@ class pyr_int_env;
     uops_taken += longint'(offer.size());
   endfunction
 
+  // Random valid bits on the engine's own inputs, which it must ignore in reset
+  function void drive_junk();
+    vif.ren_thread = 3'($urandom_range(cfg.threads - 1));
+    vif.cmt_thread = 3'($urandom_range(cfg.threads - 1));
+    for (int p = 0; p < cfg.issue_width; p++) begin
+      vif.ren_valid[p] = 1'($urandom());
+      vif.cmt_valid[p] = 1'($urandom());
+    end
+  endfunction
+
+  // Present a flush at the last committed id of one thread, results and a
+  // fill in the first cycle after reset. The engine takes the flush, and the
+  // register file ignores all three.
+  function void drive_first_after_reset();
+    reset_flush_thread = $urandom_range(cfg.threads - 1);
+    reset_flush_cycle = cycle;
+    vif.flush_valid = 1;
+    vif.flush_thread = 3'(reset_flush_thread);
+    vif.flush_rob = 16'(cfg.rob_last());
+    for (int p = 0; p < cfg.issue_width; p++) vif.result_valid[p] = 1'($urandom());
+    vif.fill_valid  = 1;
+    vif.fill_thread = 3'($urandom_range(cfg.threads - 1));
+    if (trace)
+      $display("[trace] %0d flush t%0d rob 0x%0h in the first cycle after reset", cycle,
+               reset_flush_thread, cfg.rob_last());
+  endfunction
+
+  // Empty every model, as both blocks do at reset
+  function void reset_models();
+    $display("[int] cycle %0d: reset with %0d micro-ops in flight, %0d groups inside the engine, %0d outstanding in the register file",
+             cycle, rob.total(), pending.size(), outstanding);
+    front.reset();
+    rob.reset();
+    tags.reset();
+    exec.reset();
+    loads.reset();
+    ref_model.reset();
+    pending.delete();
+    mispredicts.delete();
+    fill_thread = -1;
+    fill_hold = 0;
+    outstanding = 0;
+  endfunction
+
+  // Assert reset for a number of cycles, starting with the next one
+  function void request_reset(int cycles);
+    reset_left = cycles;
+    resets++;
+  endfunction
+
+  // Reset both blocks in mid-traffic, with work inside each of them
+  task reset_in_traffic(int count);
+    int part = run_cycles / (count + 1);
+    for (int r = 0; r < count; r++) begin
+      int length = $urandom_range(5, 2);
+      wait_cycles($urandom_range(part, part / 2));
+      while (pending.size() == 0 || outstanding < cfg.issue_width || rob.total() < 2 * cfg.issue_width)
+        wait_cycles(1);
+      $display("[int] cycle %0d: reset %0d of %0d for %0d cycles", cycle, r + 1, count, length);
+      junk_in_reset = 1;
+      request_reset(length);
+      do @(cycle_end); while (!rst_now);
+      do @(cycle_end); while (rst_now);
+      junk_in_reset = 0;
+      if (reset_flush_cycle != cycle)
+        error($sformatf("no flush was presented in the first cycle after reset %0d", r + 1));
+    end
+  endtask
+
   // One clock cycle
   task step();
     pyr_load_op resolved[8];
@@ -785,6 +874,8 @@ class pyr_int_env;
     int commit_thread = -1;
     int commit_count = 0;
     int in_flight[8];
+    bit first_reset_cycle;
+    bit live_outputs;
 
     @(negedge vif.clk);
     cycle++;
@@ -803,17 +894,24 @@ class pyr_int_env;
     end
     vif.rst = rst_now;
 
+    // The register file still drives issues and completions in the first
+    // cycle of a reset that follows traffic
+    first_reset_cycle = rst_now && !rst_before && powered;
+    live_outputs = !rst_now || first_reset_cycle;
+
     // Let the reset gates settle, then sample
     #0.1ns;
     sample_outputs();
     drive_idle();
     collect_writes();
     check_reset_outputs();
-    if (!rst_now) take_completions();
+    if (live_outputs) take_completions();
     for (int t = 0; t < 8; t++) in_flight[t] = (t < cfg.threads) ? rob.in_flight(t) : 0;
 
     // Drive the inputs of this cycle
-    if (!rst_now) drive_results(resolved);
+    if (live_outputs) drive_results(resolved);
+    if (rst_now && junk_in_reset) drive_junk();
+    if (after_reset == 1 && powered && resets > 0) drive_first_after_reset();
     if (!rst_now && after_reset >= 2) begin
       fill  = drive_fill();
       flush = choose_flush();
@@ -837,7 +935,7 @@ class pyr_int_env;
     if (!rst_before) begin
       foreach (writes[i]) ref_model.write(cycle - 1, writes[i]);
     end
-    if (!rst_now) begin
+    if (live_outputs) begin
       for (int lane = 0; lane <= 2 * cfg.issue_width; lane++) begin
         if (cmpl_valid[lane]) ref_model.completion(lane, cmpl_thread[lane], cmpl_rob[lane]);
       end
@@ -869,6 +967,9 @@ class pyr_int_env;
       tags.write(int'(vif.written_tag[lane]), cycle);
       lane_writes++;
     end
+
+    // Forget every micro-op at the end of the first reset cycle
+    if (first_reset_cycle) reset_models();
     rst_before = rst_now;
 
     watchdog();
@@ -984,7 +1085,9 @@ class pyr_int_env;
     $display("[int] test %s, build %s, seed %s (%0d)", test_name, build_name, seed_name, seed);
     $display("[int] %s", cfg.describe());
     $display("[int] %s", cfg.describe_rename());
-    if (test_name != "integration") begin
+    if (test_name == "integration_reset") begin
+      traffic_resets = 2;
+    end else if (test_name != "integration") begin
       error($sformatf("no test named %s", test_name));
       finish();
       return;
@@ -996,8 +1099,16 @@ class pyr_int_env;
     join_none
     do @(cycle_end); while (rst_now || after_reset < 2);
     $display("[int] cycle %0d: reset done, traffic on for %0d cycles", cycle, run_cycles);
+    powered = 1;
     traffic = 1;
+    if (traffic_resets > 0) begin
+      fork
+        reset_in_traffic(traffic_resets);
+      join_none
+    end
     wait_cycles(run_cycles);
+    if (resets != traffic_resets)
+      error($sformatf("%0d resets in traffic, %0d planned", resets, traffic_resets));
     drain();
     check_goals();
     finish();
