@@ -52,6 +52,7 @@ module pyr_ren_map #(
 
   localparam ENTRIES = THREADS * AREGS;
   localparam [THREADS-1:0] FIRST_THREAD = 1;
+  localparam [WIDTH-1:0] FIRST_SLOT = 1;
   localparam [AREGS-1:0] FIRST_AREG = 1;
 
   genvar t;
@@ -84,9 +85,12 @@ module pyr_ren_map #(
       wire [AREGS-1:0] dest_onehot = FIRST_AREG << s_ren_dest_areg[i*AREG_BITS+:AREG_BITS];
       wire [AREGS-1:0] cmt_areg_onehot = FIRST_AREG << cmt_write_areg[i*AREG_BITS+:AREG_BITS];
 
-      wire [WIDTH-1:0] src0_from = src0_prod[i*WIDTH+:WIDTH];
-      wire [WIDTH-1:0] src1_from = src1_prod[i*WIDTH+:WIDTH];
-      wire [WIDTH-1:0] dest_from = dest_prev[i*WIDTH+:WIDTH];
+      // Look only at the slots below, where a producer or earlier writer lies
+      localparam [WIDTH-1:0] BELOW = (FIRST_SLOT << i) - FIRST_SLOT;
+
+      wire [WIDTH-1:0] src0_from = src0_prod[i*WIDTH+:WIDTH] & BELOW;
+      wire [WIDTH-1:0] src1_from = src1_prod[i*WIDTH+:WIDTH] & BELOW;
+      wire [WIDTH-1:0] dest_from = dest_prev[i*WIDTH+:WIDTH] & BELOW;
 
       // Take a producer slot's new tag, else the map entry
       assign src0_tag[i*TAG_BITS+:TAG_BITS] = ({TAG_BITS{~|src0_from}} & select_areg(
@@ -111,24 +115,41 @@ module pyr_ren_map #(
     end
   endgenerate
 
-  // Rename and commit writes of each register, before the thread is applied
+  // Rename writes of each register, before the thread is applied. They are
+  // a module of their own so that synthesis keeps them apart. Inline, their
+  // 32 loads on every new_tag bit put the source and old tag selects at the
+  // far end of a buffer chain, because those selects are the shorter paths.
   wire [AREGS-1:0] rename_hit;
   wire [AREGS*TAG_BITS-1:0] rename_value;
+
+  pyr_ren_map_write #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS)
+  ) u_write (
+      .dest_write(dest_write),
+      .new_tag(new_tag),
+      .rename_hit(rename_hit),
+      .rename_value(rename_value)
+  );
+
+  // Commit writes of each register, before the thread is applied
   wire [AREGS-1:0] cmt_hit;
   wire [AREGS*TAG_BITS-1:0] cmt_value;
 
   generate
     for (a = 0; a < AREGS; a = a + 1) begin : g_register
-      wire [WIDTH-1:0] rename_slot;
       wire [WIDTH-1:0] cmt_lane;
 
       for (i = 0; i < WIDTH; i = i + 1) begin : g_slot
-        assign rename_slot[i] = dest_write[i*AREGS+a];
         assign cmt_lane[i] = cmt_write[i*AREGS+a];
       end
 
-      assign rename_hit[a] = |rename_slot;
-      assign rename_value[a*TAG_BITS+:TAG_BITS] = select_slot(rename_slot, new_tag);
       assign cmt_hit[a] = |cmt_lane;
       assign cmt_value[a*TAG_BITS+:TAG_BITS] = select_slot(highest(cmt_lane), cmt_write_tag);
     end

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/pyr_ren_dep.v
 rtl/pyr_ren_free.v
+rtl/pyr_ren_map_write.v
 rtl/pyr_ren_map.v
 rtl/pyr_ren_ckpt.v
 rtl/pyr_ren_log_read.v
