@@ -82,10 +82,7 @@ module pyr_ren_log #(
   localparam REDO_FIELD_BITS = 1 + AREG_BITS + TAG_BITS;
   localparam WALK_FIELD_BITS = 1 + TAG_BITS;
 
-  localparam [ROB_BITS-1:0] ONE_ID = 1;
   localparam [LOG_BITS-1:0] WIDTH_INDEX = WIDTH[LOG_BITS-1:0];
-  localparam [31:0] ROOM_VALUE = IN_FLIGHT - WIDTH;
-  localparam [ROB_BITS-1:0] ROOM_LIMIT = ROOM_VALUE[ROB_BITS-1:0];
 
   genvar t;
   genvar b;
@@ -151,28 +148,74 @@ module pyr_ren_log #(
     end
   endgenerate
 
-  // Count the micro-ops in flight of each thread
-  wire [THREADS*ROB_BITS-1:0] in_flight;
+  // Take the group and the flush, and step the pointers. This is a module
+  // of its own so that synthesis keeps ren_keep and flush_take apart from the
+  // log writes. Inline, the flush compare was folded into every entry's
+  // write enable, and the two ports came last in a long buffer chain.
+  wire [THREADS-1:0] offered_thread;
+  wire [COUNT_BITS-1:0] ren_count;
+  wire [WIDTH-1:0] cmt_lane;
+  wire [THREADS-1:0] flushed_thread;
+  wire [THREADS*ROB_BITS-1:0] tail_grown;
+
+  pyr_ren_log_take #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS)
+  ) u_take (
+      .rst(rst),
+      .head(head_reg),
+      .tail(tail_reg),
+      .ready(ready_reg),
+      .ren_select(ren_select),
+      .slot_valid(slot_valid),
+      .offered(offered_thread),
+      .ren_count(ren_count),
+      .ren_keep(ren_keep),
+      .s_cmt_valid(s_cmt_valid),
+      .cmt_select(cmt_select),
+      .cmt_lane(cmt_lane),
+      .s_flush_valid(s_flush_valid),
+      .flush_select(flush_select),
+      .s_flush_rob(s_flush_rob),
+      .flushed(flushed_thread),
+      .flush_take(flush_take),
+      .head_next(head_next),
+      .tail_next(tail_next),
+      .tail_grown(tail_grown),
+      .log_room_next(log_room_next)
+  );
+
+  assign ren_rob = pick_id(ren_select, tail_reg);
+
+  // Decode the bank of slot 0
+  wire [SLOT_BITS-1:0] ren_low = ren_rob[SLOT_BITS-1:0];
+  wire [LOG_BANKS-1:0] ren_start;
+  wire [LOG_BANKS*WIDTH-1:0] ren_lane;
 
   generate
-    for (t = 0; t < THREADS; t = t + 1) begin : g_in_flight
-      assign in_flight[t*ROB_BITS+:ROB_BITS] =
-          tail_reg[t*ROB_BITS+:ROB_BITS] - head_reg[t*ROB_BITS+:ROB_BITS];
+    for (b = 0; b < LOG_BANKS; b = b + 1) begin : g_ren_start
+      localparam [SLOT_BITS-1:0] BANK = b;
+
+      assign ren_start[b] = (ren_low == BANK);
+
+      for (k = 0; k < WIDTH; k = k + 1) begin : g_lane
+        localparam [SLOT_BITS-1:0] LANE = k;
+        localparam [SLOT_BITS-1:0] LOW = BANK - LANE;
+
+        assign ren_lane[b*WIDTH+k] = ren_start[LOW];
+      end
     end
   endgenerate
 
-  // Take the group
-  wire ren_flushed = flush_take & (s_flush_thread == s_ren_thread);
-  wire ren_offer = slot_valid[0] & |(ready_reg & ren_select) & ~rst;
-  wire [COUNT_BITS-1:0] ren_count = count_ones(slot_valid);
-
-  assign ren_keep = ren_offer & ~ren_flushed;
-  assign ren_rob  = pick_id(ren_select, tail_reg);
-
   // Rotate the slots into the banks from the tail
-  wire [SLOT_BITS-1:0] ren_low = ren_rob[SLOT_BITS-1:0];
   wire [WIDTH*REN_FIELD_BITS-1:0] ren_slot_field;
-  wire [LOG_BANKS-1:0] ren_bank_valid = lanes_to_banks(ren_low, slot_valid);
+  wire [LOG_BANKS-1:0] ren_bank_valid;
   wire [LOG_BANKS*REN_FIELD_BITS-1:0] ren_bank_field;
 
   generate
@@ -186,51 +229,22 @@ module pyr_ren_log #(
     end
 
     for (b = 0; b < LOG_BANKS; b = b + 1) begin : g_ren_bank
-      localparam [SLOT_BITS-1:0] BANK = b;
-
-      wire [SLOT_BITS-1:0] lane = BANK - ren_low;
+      wire [WIDTH-1:0] lane = ren_lane[b*WIDTH+:WIDTH];
       reg [REN_FIELD_BITS-1:0] field;
       integer i;
 
       always @* begin
         field = {REN_FIELD_BITS{1'b0}};
         for (i = 0; i < WIDTH; i = i + 1) begin
-          field = field | ({REN_FIELD_BITS{lane == i[SLOT_BITS-1:0]}}
+          field = field | ({REN_FIELD_BITS{lane[i]}}
               & ren_slot_field[i*REN_FIELD_BITS+:REN_FIELD_BITS]);
         end
       end
 
+      assign ren_bank_valid[b] = |(lane & slot_valid);
       assign ren_bank_field[b*REN_FIELD_BITS+:REN_FIELD_BITS] = field;
     end
   endgenerate
-
-  // Clamp the commit to the micro-ops in flight
-  wire [ROB_BITS-1:0] cmt_in_flight = pick_id(cmt_select, in_flight);
-  wire [WIDTH-1:0] cmt_lane;
-
-  generate
-    for (k = 0; k < WIDTH; k = k + 1) begin : g_cmt_lane
-      localparam [ROB_BITS-1:0] LANE_ID = k;
-
-      assign cmt_lane[k] = (&s_cmt_valid[k:0]) & (cmt_in_flight > LANE_ID);
-    end
-  endgenerate
-
-  wire [COUNT_BITS-1:0] cmt_count = count_ones(cmt_lane);
-
-  // Take the flush when r + 1 lies between the head after this cycle's
-  // commit and the tail
-  wire [ROB_BITS-1:0] flush_head = pick_id(flush_select, head_reg);
-  wire [ROB_BITS-1:0] flush_in_flight = pick_id(flush_select, in_flight);
-  wire [ROB_BITS-1:0] flush_stop = s_flush_rob + ONE_ID;
-  wire [ROB_BITS-1:0] flush_reach = flush_stop - flush_head;
-  wire flush_cmt_same = (s_cmt_thread == s_flush_thread);
-  wire [ROB_BITS-1:0] flush_cmt_count = {
-    {(ROB_BITS - COUNT_BITS) {1'b0}}, flush_cmt_same ? cmt_count : {COUNT_BITS{1'b0}}
-  };
-
-  assign flush_take = s_flush_valid & (|flush_select) & ~rst & (flush_reach <= flush_in_flight)
-      & (flush_reach >= flush_cmt_count);
 
   // Walks of every thread
   wire [THREADS-1:0] walk_request;
@@ -253,6 +267,7 @@ module pyr_ren_log #(
   wire [THREAD_BANKS*ROW_BITS-1:0] cmt_row;
   wire [THREAD_BANKS*ROW_BITS-1:0] walk_row;
   wire [THREAD_BANKS-1:0] ren_bank_write;
+  wire [THREAD_BANKS-1:0] ren_bank_keep;
   wire [THREAD_BANKS-1:0] cmt_bank_clear;
   wire [THREAD_BANKS-1:0] walk_bank_clear;
   wire [THREADS*LOG_BITS-1:0] head_index;
@@ -263,29 +278,11 @@ module pyr_ren_log #(
 
       wire [ROB_BITS-1:0] head_id = head_reg[t*ROB_BITS+:ROB_BITS];
       wire [ROB_BITS-1:0] tail_id = tail_reg[t*ROB_BITS+:ROB_BITS];
-      wire [ROB_BITS-1:0] in_flight_id = in_flight[t*ROB_BITS+:ROB_BITS];
-      wire offered = ren_offer & ren_select[t];
-      wire flushed = flush_take & flush_select[t];
+      wire offered = offered_thread[t];
+      wire kept = ren_keep & ren_select[t];
+      wire flushed = flushed_thread[t];
 
-      // Advance the head by the commit, and the tail by the group or to r + 1
-      wire [ROB_BITS-1:0] cmt_step = {
-        {(ROB_BITS - COUNT_BITS) {1'b0}}, cmt_select[t] ? cmt_count : {COUNT_BITS{1'b0}}
-      };
-      wire [ROB_BITS-1:0] ren_step = {
-        {(ROB_BITS - COUNT_BITS) {1'b0}}, offered ? ren_count : {COUNT_BITS{1'b0}}
-      };
-      wire [ROB_BITS-1:0] tail_grown = tail_id + ren_step;
-
-      assign head_next[t*ROB_BITS+:ROB_BITS]  = head_id + cmt_step;
-      assign tail_next[t*ROB_BITS+:ROB_BITS]  = flushed ? flush_stop : tail_grown;
       assign head_index[t*LOG_BITS+:LOG_BITS] = head_id[LOG_BITS-1:0];
-
-      // Measure the log room from registered counts. The flush only selects
-      // between the two results, to keep its late compare off the adders.
-      wire [ROB_BITS-1:0] grown_used = in_flight_id + ren_step - cmt_step;
-      wire [ROB_BITS-1:0] flushed_used = flush_reach - cmt_step;
-
-      assign log_room_next[t] = flushed ? (flushed_used <= ROOM_LIMIT) : (grown_used <= ROOM_LIMIT);
 
       // Sequence the restore, the redo and the release walk
       wire [LOG_BITS-1:0] redo_index;
@@ -305,7 +302,7 @@ module pyr_ren_log #(
           .rst(rst),
           .head(head_id),
           .tail(tail_id),
-          .tail_grown(tail_grown),
+          .tail_grown(tail_grown[t*ROB_BITS+:ROB_BITS]),
           .flush(flushed),
           .flush_rob(s_flush_rob),
           .restore(restore_valid & (restore_thread == THREAD)),
@@ -337,13 +334,11 @@ module pyr_ren_log #(
           .WR_LANES(WR_LANES),
           .OP_BITS(OP_BITS),
           .SOURCES(1),
-          .PICKS(1),
           .FIELD_BITS(REDO_FIELD_BITS)
       ) u_redo_read (
           .entries(redo_entries[t*LOG_DEPTH*REDO_FIELD_BITS+:LOG_DEPTH*REDO_FIELD_BITS]),
-          .start(redo_index),
-          .pick(1'b1),
-          .lanes(redo_field)
+          .start  (redo_index),
+          .lanes  (redo_field)
       );
 
       for (k = 0; k < WIDTH; k = k + 1) begin : g_redo_lane
@@ -369,6 +364,7 @@ module pyr_ren_log #(
         assign cmt_row[TB*ROW_BITS+:ROW_BITS] = bank_row(head_id[LOG_BITS-1:0], BANK);
         assign walk_row[TB*ROW_BITS+:ROW_BITS] = bank_row(walk_first, BANK);
         assign ren_bank_write[TB] = offered & ren_bank_valid[b];
+        assign ren_bank_keep[TB] = kept & ren_bank_valid[b];
         assign cmt_bank_clear[TB] = cmt_select[t] & cmt_bank_valid[b];
         assign walk_bank_clear[TB] = walk_grant[t] & walk_bank_valid[b];
       end
@@ -388,8 +384,9 @@ module pyr_ren_log #(
           localparam E = t * LOG_DEPTH + j * LOG_BANKS + b;
           localparam TB = t * LOG_BANKS + b;
 
-          wire write = ren_bank_write[TB] & (ren_row[TB*ROW_BITS+:ROW_BITS] == ROW);
-          wire keep = write & ~ren_flushed;
+          wire row_match = (ren_row[TB*ROW_BITS+:ROW_BITS] == ROW);
+          wire write = ren_bank_write[TB] & row_match;
+          wire keep = ren_bank_keep[TB] & row_match;
           wire commit = cmt_bank_clear[TB] & (cmt_row[TB*ROW_BITS+:ROW_BITS] == ROW);
           wire freed = walk_bank_clear[TB] & (walk_row[TB*ROW_BITS+:ROW_BITS] == ROW);
           wire [REN_FIELD_BITS-1:0] field = ren_bank_field[b*REN_FIELD_BITS+:REN_FIELD_BITS];
@@ -424,7 +421,8 @@ module pyr_ren_log #(
   endgenerate
 
   // Read the committed entries into the commit stage
-  wire [WIDTH*REN_FIELD_BITS-1:0] cmt_field;
+  wire [THREADS*WIDTH*REN_FIELD_BITS-1:0] cmt_source_field;
+  wire [WIDTH*REN_FIELD_BITS-1:0] cmt_field = pick_lanes(cmt_select, cmt_source_field);
 
   pyr_ren_log_read #(
       .THREADS(THREADS),
@@ -436,13 +434,11 @@ module pyr_ren_log #(
       .WR_LANES(WR_LANES),
       .OP_BITS(OP_BITS),
       .SOURCES(THREADS),
-      .PICKS(1),
       .FIELD_BITS(REN_FIELD_BITS)
   ) u_cmt_read (
       .entries(cmt_entries),
-      .start(head_index),
-      .pick(cmt_select),
-      .lanes(cmt_field)
+      .start  (head_index),
+      .lanes  (cmt_source_field)
   );
 
   reg [WIDTH-1:0] cmt_valid_next;
@@ -493,7 +489,7 @@ module pyr_ren_log #(
       ) u_grant (
           .clk(clk),
           .rst(rst),
-          .flush({THREADS{flush_take}} & flush_select),
+          .flush(flushed_thread),
           .request(walk_request),
           .urgent(walk_urgent),
           .grant_first(grant_first),
@@ -505,8 +501,9 @@ module pyr_ren_log #(
     end
   endgenerate
 
-  // Read the two granted walks and push the tags still held
-  wire [2*WIDTH*WALK_FIELD_BITS-1:0] walk_field;
+  // Read every walk, then pick the two granted walks and push the tags still
+  // held. The pick is the last AND-OR because the grant arrives late.
+  wire [THREADS*WIDTH*WALK_FIELD_BITS-1:0] walk_source_field;
 
   pyr_ren_log_read #(
       .THREADS(THREADS),
@@ -518,34 +515,46 @@ module pyr_ren_log #(
       .WR_LANES(WR_LANES),
       .OP_BITS(OP_BITS),
       .SOURCES(THREADS),
-      .PICKS(2),
       .FIELD_BITS(WALK_FIELD_BITS)
   ) u_walk_read (
       .entries(walk_entries),
-      .start(walk_index),
-      .pick({grant_second, grant_first}),
-      .lanes(walk_field)
+      .start  (walk_index),
+      .lanes  (walk_source_field)
   );
+
+  // Keep the lanes of each walk that hold a tag to push
+  wire [THREADS*WIDTH-1:0] walk_push;
+  wire [THREADS*WIDTH*TAG_BITS-1:0] walk_tag;
+
+  generate
+    for (t = 0; t < THREADS; t = t + 1) begin : g_walk_lane
+      for (k = 0; k < WIDTH; k = k + 1) begin : g_lane
+        localparam L = t * WIDTH + k;
+
+        assign walk_push[L] = walk_lane[L] & walk_source_field[L*WALK_FIELD_BITS];
+        assign walk_tag[L*TAG_BITS+:TAG_BITS] = walk_source_field[L*WALK_FIELD_BITS+1+:TAG_BITS];
+      end
+    end
+  endgenerate
 
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_walk
       wire [THREADS-1:0] granted = (g == 0) ? grant_first : grant_second;
-      reg [WIDTH-1:0] in_range;
+      reg [WIDTH-1:0] push;
+      reg [WIDTH*TAG_BITS-1:0] tag;
       integer i;
 
       always @* begin
-        in_range = {WIDTH{1'b0}};
+        push = {WIDTH{1'b0}};
+        tag  = {(WIDTH * TAG_BITS) {1'b0}};
         for (i = 0; i < THREADS; i = i + 1) begin
-          in_range = in_range | ({WIDTH{granted[i]}} & walk_lane[i*WIDTH+:WIDTH]);
+          push = push | ({WIDTH{granted[i]}} & walk_push[i*WIDTH+:WIDTH]);
+          tag = tag | ({(WIDTH * TAG_BITS) {granted[i]}} & walk_tag[i*WIDTH*TAG_BITS+:WIDTH*TAG_BITS]);
         end
       end
 
-      for (k = 0; k < WIDTH; k = k + 1) begin : g_lane
-        localparam L = g * WIDTH + k;
-
-        assign rec_push_valid[L] = in_range[k] & walk_field[L*WALK_FIELD_BITS];
-        assign rec_push_tag[L*TAG_BITS+:TAG_BITS] = walk_field[L*WALK_FIELD_BITS+1+:TAG_BITS];
-      end
+      assign rec_push_valid[g*WIDTH+:WIDTH] = push;
+      assign rec_push_tag[g*WIDTH*TAG_BITS+:WIDTH*TAG_BITS] = tag;
     end
   endgenerate
 
@@ -625,14 +634,16 @@ module pyr_ren_log #(
     end
   endfunction
 
-  // Count the slots of a prefix
-  function [COUNT_BITS-1:0] count_ones;
-    input [WIDTH-1:0] bits;
+  // Select the commit lanes of the thread picked by a one-hot vector
+  function [WIDTH*REN_FIELD_BITS-1:0] pick_lanes;
+    input [THREADS-1:0] select;
+    input [THREADS*WIDTH*REN_FIELD_BITS-1:0] lanes;
     integer i;
     begin
-      count_ones = {COUNT_BITS{1'b0}};
-      for (i = 0; i < WIDTH; i = i + 1) begin
-        count_ones = count_ones + {{(COUNT_BITS - 1) {1'b0}}, bits[i]};
+      pick_lanes = {(WIDTH * REN_FIELD_BITS) {1'b0}};
+      for (i = 0; i < THREADS; i = i + 1) begin
+        pick_lanes = pick_lanes | ({(WIDTH * REN_FIELD_BITS) {select[i]}}
+            & lanes[i*WIDTH*REN_FIELD_BITS+:WIDTH*REN_FIELD_BITS]);
       end
     end
   endfunction

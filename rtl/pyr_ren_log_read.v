@@ -10,16 +10,14 @@ module pyr_ren_log_read #(
     parameter WR_LANES = 17,
     parameter OP_BITS = 8,
     parameter SOURCES = 1,
-    parameter PICKS = 1,
     parameter FIELD_BITS = 1
 ) (
     // Log of each source thread and the first entry it reads
     input wire [SOURCES*(1<<(ROB_BITS-1))*FIELD_BITS-1:0] entries,
     input wire [SOURCES*(ROB_BITS-1)-1:0] start,
 
-    // One-hot source of each pick, and its W entries from the start
-    input wire [PICKS*SOURCES-1:0] pick,
-    output wire [PICKS*WIDTH*FIELD_BITS-1:0] lanes
+    // W entries of each source from its start
+    output wire [SOURCES*WIDTH*FIELD_BITS-1:0] lanes
 );
 
   `include "pyr_ren_defs.vh"
@@ -28,16 +26,14 @@ module pyr_ren_log_read #(
   localparam LOG_BANKS = 1 << SLOT_BITS;
   localparam ROW_BITS = LOG_BITS - SLOT_BITS;
   localparam ROWS = 1 << ROW_BITS;
-  localparam BANK_FIELD_BITS = LOG_BANKS * FIELD_BITS;
 
   genvar s;
   genvar b;
   genvar j;
-  genvar p;
   genvar k;
 
   // Read one row of every bank for each source
-  wire [SOURCES*BANK_FIELD_BITS-1:0] bank_field;
+  wire [SOURCES*LOG_BANKS*FIELD_BITS-1:0] bank_field;
 
   generate
     for (s = 0; s < SOURCES; s = s + 1) begin : g_source
@@ -60,35 +56,22 @@ module pyr_ren_log_read #(
     end
   endgenerate
 
-  // Select the source, then rotate the banks into lane order
+  // Rotate each source's banks into lane order at its own start
   generate
-    for (p = 0; p < PICKS; p = p + 1) begin : g_pick
-      reg [BANK_FIELD_BITS-1:0] picked;
-      reg [SLOT_BITS-1:0] picked_low;
-      integer i;
-
-      always @* begin
-        picked = {BANK_FIELD_BITS{1'b0}};
-        picked_low = {SLOT_BITS{1'b0}};
-        for (i = 0; i < SOURCES; i = i + 1) begin
-          picked = picked
-              | ({BANK_FIELD_BITS{pick[p*SOURCES+i]}} & bank_field[i*BANK_FIELD_BITS+:BANK_FIELD_BITS]);
-          picked_low = picked_low | ({SLOT_BITS{pick[p*SOURCES+i]}} & start[i*LOG_BITS+:SLOT_BITS]);
-        end
-      end
-
-      wire [FIELD_BITS-1:0] picked_bank[0:LOG_BANKS-1];
+    for (s = 0; s < SOURCES; s = s + 1) begin : g_rotate
+      wire [SLOT_BITS-1:0] low = start[s*LOG_BITS+:SLOT_BITS];
+      wire [FIELD_BITS-1:0] source_bank[0:LOG_BANKS-1];
 
       for (b = 0; b < LOG_BANKS; b = b + 1) begin : g_bank
-        assign picked_bank[b] = picked[b*FIELD_BITS+:FIELD_BITS];
+        assign source_bank[b] = bank_field[(s*LOG_BANKS+b)*FIELD_BITS+:FIELD_BITS];
       end
 
       for (k = 0; k < WIDTH; k = k + 1) begin : g_lane
         localparam [SLOT_BITS-1:0] LANE = k;
 
-        wire [SLOT_BITS-1:0] bank_of_lane = picked_low + LANE;
+        wire [SLOT_BITS-1:0] bank_of_lane = low + LANE;
 
-        assign lanes[(p*WIDTH+k)*FIELD_BITS+:FIELD_BITS] = picked_bank[bank_of_lane];
+        assign lanes[(s*WIDTH+k)*FIELD_BITS+:FIELD_BITS] = source_bank[bank_of_lane];
       end
     end
   endgenerate

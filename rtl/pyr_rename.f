@@ -7,6 +7,7 @@ rtl/pyr_ren_ckpt.v
 rtl/pyr_ren_log_read.v
 rtl/pyr_ren_log_seq.v
 rtl/pyr_ren_log_grant.v
+rtl/pyr_ren_log_take.v
 rtl/pyr_ren_log.v
 rtl/pyr_ren_ready.v
 rtl/pyr_ren_out.v
