@@ -46,7 +46,8 @@ Units
      - The speculative map of every thread and the committed map, in
        registers. Source and old-tag reads for the renaming thread, the rename
        writes, whole-map restore, the redo writes of every thread's walk and
-       the commit writes.
+       the commit writes. The tag that each register takes from the group is
+       selected in ``pyr_ren_map_write``.
    * - ``pyr_ren_ckpt``
      - A ring of checkpoints per thread, each a map snapshot and the first ROB
        id of its group. Allocation at rename, in-order release as commit
@@ -60,7 +61,9 @@ Units
      - The rename log of every thread, indexed by ROB id, with head and tail.
        Commit reads, the recovery sequencer of each thread (restore, redo walk,
        release walk), the grant of the release lanes, the take decision and
-       the registered ready bits.
+       the registered ready bits. The take decisions and the pointer steps
+       are in ``pyr_ren_log_take``, and every read of the log rotates each
+       thread's entries into lane order before the thread is picked.
    * - ``pyr_ren_ready``
      - A ready bit per tag, set by the written lanes and cleared when the tag
        is taken. Lookups for the source-ready stage and the queued groups.

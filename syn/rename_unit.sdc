@@ -34,8 +34,8 @@ crossing 0.15 {stage_src0_tag stage_src1_tag queue_src0_tag queue_src1_tag}
 # Recovery reads
 # The restore map and its first id are a one-hot select of the checkpoint
 # picked in F. The redo lanes are a banked read of the log at the registered
-# redo index. The release lanes add the urgency compare and the lane grant in
-# front of the same read for two walks.
+# redo index. The release lanes read every walk in the same way, and the
+# urgency compare and the lane grant then pick two of them.
 crossing 0.30 {restore_first restore_map}
 crossing 0.35 {redo_valid redo_areg redo_tag}
 crossing 0.45 {rec_push_valid rec_push_tag}
@@ -61,9 +61,10 @@ crossing 0.60 {new_tag}
 crossing 0.70 {src0_tag src1_tag old_tag}
 
 # Take decisions
-# The flush arrives at 0.30 and takes one compare with the thread's window,
-# which counts this cycle's commits. The keep of the group follows it through
-# one gate and then fans out to every write of the group.
+# The flush arrives at 0.30 and takes one compare with each thread's window,
+# which counts this cycle's commits, and then the thread select. The keep of
+# the group follows it through one gate and then fans out to every write of
+# the group.
 crossing 0.55 {flush_take}
 crossing 0.60 {ren_keep}
 
