@@ -70,24 +70,11 @@ module pyr_ren_dep #(
   endgenerate
 
   // Take the slots up to the first gap
-  // The run of valid slots is a parallel prefix of log2(W) AND steps, because
-  // the group arrives late and its slot bits fan out to every operand.
-  localparam PREFIX_STEPS = $clog2(WIDTH);
-
-  wire [(PREFIX_STEPS+1)*WIDTH-1:0] prefix;
-
-  assign prefix[0+:WIDTH] = s_ren_valid;
-  assign slot_valid = prefix[PREFIX_STEPS*WIDTH+:WIDTH];
-
+  // Each slot ANDs the valid bits at and below it on its own, so the late
+  // group valid passes a tree of log2(W) levels rather than a ripple.
   generate
-    for (k = 0; k < PREFIX_STEPS; k = k + 1) begin : g_prefix
-      for (i = 0; i < WIDTH; i = i + 1) begin : g_slot
-        if (i >= (1 << k)) begin : g_join
-          assign prefix[(k+1)*WIDTH+i] = prefix[k*WIDTH+i] & prefix[k*WIDTH+i-(1<<k)];
-        end else begin : g_pass
-          assign prefix[(k+1)*WIDTH+i] = prefix[k*WIDTH+i];
-        end
-      end
+    for (i = 0; i < WIDTH; i = i + 1) begin : g_prefix
+      assign slot_valid[i] = &s_ren_valid[i:0];
     end
   endgenerate
 
