@@ -100,11 +100,8 @@ run_flow synth synth
 
 # Check the synthesized netlist of either block at gate level
 gate_status=0
-if [ -z "$unit" ] && [ "$top" = pyr_top ]; then
-  bash syn/gate/run_gate.sh "$results/1_2_yosys.v" "$params" "$work/gate" || gate_status=$?
-fi
-if [ -z "$unit" ] && [ "$top" = pyr_rename ]; then
-  bash syn/gate/run_ren_gate.sh "$results/1_2_yosys.v" "$params" "$work/gate" || gate_status=$?
+if [ -z "$unit" ]; then
+  bash syn/gate/run_gate.sh "$top" "$results/1_2_yosys.v" "$params" "$work/gate" || gate_status=$?
 fi
 
 run_flow route route
