@@ -27,7 +27,6 @@ module pyr_sched #(
     // Dispatch
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
     input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] s_disp_thread,
-    input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
     input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
     input wire [ISSUE_WIDTH-1:0] s_disp_src0_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] s_disp_src0_tag,
@@ -200,16 +199,11 @@ module pyr_sched #(
       .GUARD_WAIT(GUARD_WAIT)
   ) u_bind (
       .s_disp_valid(s_disp_valid),
-      .s_disp_thread(s_disp_thread),
-      .s_disp_rob(s_disp_rob),
       .s_disp_class(s_disp_class),
       .s_disp_src0_valid(s_disp_src0_valid),
       .s_disp_src0_tag(s_disp_src0_tag),
       .s_disp_src1_valid(s_disp_src1_valid),
       .s_disp_src1_tag(s_disp_src1_tag),
-      .s_flush_valid(s_flush_valid),
-      .s_flush_thread(s_flush_thread),
-      .s_flush_rob(s_flush_rob),
       .port_count(port_count),
       .disp_port(bound_port),
       .disp_two_beat(disp_two_beat)

@@ -21,17 +21,15 @@ module pyr_sched_bind #(
     parameter GUARD_KILLS = 4,
     parameter GUARD_WAIT = 64
 ) (
+    // The top slot is lower than no other slot, so its valid bit goes unused
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [ISSUE_WIDTH-1:0] s_disp_valid,
-    input wire [ISSUE_WIDTH*pyr_index_bits(THREADS)-1:0] s_disp_thread,
-    input wire [ISSUE_WIDTH*ROB_BITS-1:0] s_disp_rob,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [ISSUE_WIDTH*2-1:0] s_disp_class,
     input wire [ISSUE_WIDTH-1:0] s_disp_src0_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] s_disp_src0_tag,
     input wire [ISSUE_WIDTH-1:0] s_disp_src1_valid,
     input wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] s_disp_src1_tag,
-    input wire s_flush_valid,
-    input wire [pyr_index_bits(THREADS)-1:0] s_flush_thread,
-    input wire [ROB_BITS-1:0] s_flush_rob,
     // The count of a port that is alone in its class is not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [ISSUE_WIDTH*$clog2(IQ_ENTRIES+1)-1:0] port_count,
@@ -86,44 +84,6 @@ module pyr_sched_bind #(
       count_onehot = part[ISSUE_WIDTH-1:0];
     end
   endfunction
-
-  // Drop slots that this cycle's flush removes
-  wire [ISSUE_WIDTH-1:0] slot_flush;
-
-  // The top slot is lower than no other slot, so its live bit goes unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ISSUE_WIDTH-1:0] slot_live = s_disp_valid & ~slot_flush;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  pyr_flush #(
-      .THREADS(THREADS),
-      .PREGS(PREGS),
-      .BANKS(BANKS),
-      .READ_PORTS(READ_PORTS),
-      .WRITE_PORTS(WRITE_PORTS),
-      .ISSUE_WIDTH(ISSUE_WIDTH),
-      .DATA_BITS(DATA_BITS),
-      .IQ_ENTRIES(IQ_ENTRIES),
-      .IQ_THREAD_CAP(IQ_THREAD_CAP),
-      .LAT_ALU(LAT_ALU),
-      .LAT_MUL(LAT_MUL),
-      .LAT_LOAD(LAT_LOAD),
-      .BYPASS_SKIP(BYPASS_SKIP),
-      .READ_SHARE(READ_SHARE),
-      .PORT_CLASSES(PORT_CLASSES),
-      .ROB_BITS(ROB_BITS),
-      .OP_BITS(OP_BITS),
-      .GUARD_KILLS(GUARD_KILLS),
-      .GUARD_WAIT(GUARD_WAIT),
-      .ITEMS(ISSUE_WIDTH)
-  ) u_slot_flush (
-      .flush_valid(s_flush_valid),
-      .flush_thread(s_flush_thread),
-      .flush_rob(s_flush_rob),
-      .item_thread(s_disp_thread),
-      .item_rob(s_disp_rob),
-      .item_flush(slot_flush)
-  );
 
   // Mark two-beat reads
   genvar k;
@@ -247,10 +207,11 @@ module pyr_sched_bind #(
         end
       end
 
-      // Rank each slot among the live lower slots of its class and take its pick
+      // Rank each slot among the valid lower slots of its class and take its pick
       //
-      // The rank counts the slots that survive the flush compare. The pick
-      // codes are taken last, because they depend on the port counts.
+      // The rank also counts lower slots that this cycle's flush removes, to
+      // keep the flush compare off the binding. The pick codes are taken
+      // last, because they depend on the port counts.
       reg [ISSUE_WIDTH*CLASSES-1:0] slot_kind;
       integer slot;
       integer kind;
@@ -276,13 +237,13 @@ module pyr_sched_bind #(
             | ({ISSUE_WIDTH * PORT_BITS{slot_class == CLASS_LOAD}}
                 & pick_code[CLASS_LOAD*ISSUE_WIDTH*PORT_BITS+:ISSUE_WIDTH*PORT_BITS]);
 
-        // Count the live lower slots of the same class
+        // Count the valid lower slots of the same class
         reg [ISSUE_WIDTH-1:0] lower;
         integer other;
 
         always @(*) begin
           for (other = 0; other < ISSUE_WIDTH; other = other + 1) begin
-            lower[other] = (other < k) && slot_live[other]
+            lower[other] = (other < k) && s_disp_valid[other]
                 && |(slot_kind[other*CLASSES+:CLASSES] & own_kind);
           end
         end
@@ -337,8 +298,8 @@ module pyr_sched_bind #(
               end
             end else begin : g_shift
               wire [CODE_BITS-1:0] last = g_pick[k-1].code[AT+:CODE_BITS];
-              wire up = slot_live[k-1] & g_pick[k-1].wins[p];
-              wire down = slot_live[k-1] & g_pick[k-1].wins[q];
+              wire up = s_disp_valid[k-1] & g_pick[k-1].wins[p];
+              wire down = s_disp_valid[k-1] & g_pick[k-1].wins[q];
 
               assign code[AT+:CODE_BITS] = up ? {last[CODE_BITS-2:0], 1'b0}
                   : down ? {1'b1, last[CODE_BITS-1:1]} : last;

@@ -391,7 +391,6 @@ module pyr_top #(
       .rst(rst),
       .s_disp_valid(s_disp_valid),
       .s_disp_thread(s_disp_thread),
-      .s_disp_rob(s_disp_rob),
       .s_disp_class(s_disp_class),
       .s_disp_src0_valid(s_disp_src0_valid),
       .s_disp_src0_tag(s_disp_src0_tag),

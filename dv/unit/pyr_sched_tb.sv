@@ -234,7 +234,6 @@ module pyr_sched_tb #(
       .rst(bus.rst),
       .s_disp_valid(bus.s_disp_valid),
       .s_disp_thread(bus.s_disp_thread),
-      .s_disp_rob(bus.s_disp_rob),
       .s_disp_class(bus.s_disp_class),
       .s_disp_src0_valid(bus.s_disp_src0_valid),
       .s_disp_src0_tag(bus.s_disp_src0_tag),
