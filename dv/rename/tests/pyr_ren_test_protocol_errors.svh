@@ -99,12 +99,12 @@ class pyr_ren_test_protocol_errors extends pyr_ren_test_directed;
   task areg_range();
     pyr_ren_group g;
     pyr_ren_shown seen;
-    phase($sformatf("registers %0d and %0d in slot 0", cfg.aregs + 1, cfg.aregs + 2));
+    phase($sformatf("register %0d, the first out of range, in slot 0", cfg.aregs));
     offer(0, {op(-1, 1, -1), op(1, -1, 4)}, g);
     env.vif.ren_src_valid[0][0] = 1;
-    env.vif.ren_src_areg[0][0] = 6'(cfg.aregs + 1);
+    env.vif.ren_src_areg[0][0] = 6'(cfg.aregs);
     env.vif.ren_dest_valid[0] = 1;
-    env.vif.ren_dest_areg[0] = 6'(cfg.aregs + 2);
+    env.vif.ren_dest_areg[0] = 6'(cfg.aregs);
     wait_shown(g);
     seen = shown_of(g);
     if (seen == null) begin
