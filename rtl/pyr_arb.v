@@ -81,7 +81,7 @@ module pyr_arb #(
     output wire [ISSUE_WIDTH*$clog2(PREGS)-1:0] rd_dest_tag,
     output wire [ISSUE_WIDTH-1:0] rd_two_beat,
     output wire [ISSUE_WIDTH-1:0] rd_hold,
-    output wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] rd_spec,
+    output reg [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] rd_spec_next,
     output wire [ISSUE_WIDTH*pyr_load_ports(PORT_CLASSES)*4-1:0] rd_spec_self,
     output wire [ISSUE_WIDTH-1:0] rd_conflict_read,
     output wire [ISSUE_WIDTH-1:0] rd_conflict_write,
@@ -146,7 +146,6 @@ module pyr_arb #(
   reg [ISSUE_WIDTH-1:0] rd_hold_reg;
   reg [ISSUE_WIDTH-1:0] rd_hold_next;
   reg [SPEC_WIDTH-1:0] rd_spec_reg;
-  reg [SPEC_WIDTH-1:0] rd_spec_next;
   reg [SPEC_WIDTH-1:0] rd_spec_self_reg;
   reg [SPEC_WIDTH-1:0] rd_spec_self_next;
   reg [ISSUE_WIDTH-1:0] rd_conflict_read_reg;
@@ -350,6 +349,9 @@ module pyr_arb #(
   endgenerate
 
   // Load the group, or hold a two-beat read for its second cycle
+  //
+  // rd_spec_next also leaves the unit, so that pyr_repair registers the
+  // read-stage miss from the same bits as rd_spec_reg.
   always @* begin : next_read_stage
     integer u;
     integer bank;
@@ -496,7 +498,6 @@ module pyr_arb #(
   assign rd_dest_tag = rd_dest_tag_reg;
   assign rd_two_beat = rd_two_beat_reg;
   assign rd_hold = rd_hold_reg;
-  assign rd_spec = rd_spec_reg;
   assign rd_spec_self = rd_spec_self_reg;
   assign rd_conflict_read = rd_conflict_read_reg;
   assign rd_conflict_write = rd_conflict_write_reg;

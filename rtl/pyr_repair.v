@@ -44,7 +44,7 @@ module pyr_repair #(
     input wire [ISSUE_WIDTH*2-1:0] rd_class,
     input wire [ISSUE_WIDTH-1:0] rd_dest_valid,
     input wire [ISSUE_WIDTH-1:0] rd_two_beat,
-    input wire [ISSUE_WIDTH*4*pyr_load_ports(PORT_CLASSES)-1:0] rd_spec,
+    input wire [ISSUE_WIDTH*4*pyr_load_ports(PORT_CLASSES)-1:0] rd_spec_next,
     input wire [ISSUE_WIDTH*4*pyr_load_ports(PORT_CLASSES)-1:0] rd_spec_self,
     input wire [ISSUE_WIDTH-1:0] rd_conflict_read,
     input wire [ISSUE_WIDTH-1:0] rd_conflict_write,
@@ -239,28 +239,34 @@ module pyr_repair #(
   // following group is killed from their OR as registered in pyr_arb, because
   // a reduction over every port here misses the withdrawal budget.
   wire [ISSUE_WIDTH-1:0] rd_conflict = rd_conflict_read | rd_conflict_write;
-  wire [ISSUE_WIDTH-1:0] rd_miss;
   wire [ISSUE_WIDTH-1:0] ar_miss_next;
+  wire [ISSUE_WIDTH-1:0] rd_miss_next;
   reg  [ISSUE_WIDTH-1:0] ar_miss_reg;
+  reg  [ISSUE_WIDTH-1:0] rd_miss_reg;
 
-  // Find misses of the arbitration stage a cycle ahead
+  // Find the misses of both stages a cycle ahead
   //
-  // The issue group register takes sel_spec and the miss register takes
-  // resolve_miss, so their match is registered here. The group kill then
-  // meets the miss in one gate rather than at the end of a reduction.
+  // A stage's miss is the match of the speculation bits that it holds in the
+  // next cycle with the resolutions that spec_miss_reg takes at the same edge.
+  // Those bits are sel_spec for the arbitration stage and rd_spec_next from
+  // pyr_arb for the read stage, where the arbitration-stage micro-op or a held
+  // second beat moves in. Both kills then start at flops rather than at the
+  // end of a reduction.
   genvar i;
   generate
     for (i = 0; i < ISSUE_WIDTH; i = i + 1) begin : g_miss
-      assign rd_miss[i] = |(rd_spec[i*SPEC_BITS+:SPEC_BITS] & spec_miss_reg);
       assign ar_miss_next[i] = |(sel_spec[i*SPEC_BITS+:SPEC_BITS] & resolve_miss);
+      assign rd_miss_next[i] = |(rd_spec_next[i*SPEC_BITS+:SPEC_BITS] & resolve_miss);
     end
   endgenerate
 
   always @(posedge clk) begin
     if (rst) begin
       ar_miss_reg <= {ISSUE_WIDTH{1'b0}};
+      rd_miss_reg <= {ISSUE_WIDTH{1'b0}};
     end else begin
       ar_miss_reg <= ar_miss_next;
+      rd_miss_reg <= rd_miss_next;
     end
   end
 
@@ -272,7 +278,7 @@ module pyr_repair #(
   wire [ISSUE_WIDTH-1:0] ar_repair = ar_valid & ar_hit;
   wire [ISSUE_WIDTH-1:0] ar_writer = ar_valid & ar_dest_valid;
 
-  assign rd_kill = rd_valid & (rd_conflict | rd_miss);
+  assign rd_kill = rd_valid & (rd_conflict | rd_miss_reg);
   assign ar_kill = ar_repair | ar_dropped;
   assign rd_pass = rd_valid & rd_last & ~rd_kill;
 

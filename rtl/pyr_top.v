@@ -254,7 +254,7 @@ module pyr_top #(
   wire [ISSUE_WIDTH*TAG_BITS-1:0] rd_dest_tag;
   wire [ISSUE_WIDTH-1:0] rd_two_beat;
   wire [ISSUE_WIDTH-1:0] rd_hold;
-  wire [ISSUE_WIDTH*SPEC_BITS-1:0] rd_spec;
+  wire [ISSUE_WIDTH*SPEC_BITS-1:0] rd_spec_next;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] rd_spec_self;
   wire [ISSUE_WIDTH-1:0] rd_conflict_read;
   wire [ISSUE_WIDTH-1:0] rd_conflict_write;
@@ -534,7 +534,7 @@ module pyr_top #(
       .rd_dest_tag(rd_dest_tag),
       .rd_two_beat(rd_two_beat),
       .rd_hold(rd_hold),
-      .rd_spec(rd_spec),
+      .rd_spec_next(rd_spec_next),
       .rd_spec_self(rd_spec_self),
       .rd_conflict_read(rd_conflict_read),
       .rd_conflict_write(rd_conflict_write),
@@ -589,7 +589,7 @@ module pyr_top #(
       .rd_class(rd_class),
       .rd_dest_valid(rd_dest_valid),
       .rd_two_beat(rd_two_beat),
-      .rd_spec(rd_spec),
+      .rd_spec_next(rd_spec_next),
       .rd_spec_self(rd_spec_self),
       .rd_conflict_read(rd_conflict_read),
       .rd_conflict_write(rd_conflict_write),
