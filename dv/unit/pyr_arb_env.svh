@@ -40,6 +40,9 @@ class arb_env;
   arb_inputs last_in;
   int late_flushes;
 
+  // Read-stage speculation bits, as rd_spec_next gave them before the last edge
+  bit [63:0] spec_held[W];
+
   function void error(string text);
     errors++;
     if (errors <= 10) $display("ERROR cycle %0d: %s", cycle, text);
@@ -66,7 +69,7 @@ class arb_env;
       o.rd_hold[p] = vif.rd_hold[p];
       o.rd_conflict_read[p] = vif.rd_conflict_read[p];
       o.rd_conflict_write[p] = vif.rd_conflict_write[p];
-      o.rd_spec[p] = 64'(vif.rd_spec[p*SPEC_BITS+:SPEC_BITS]);
+      o.rd_spec[p] = spec_held[p];
       o.rd_spec_self[p] = 64'(vif.rd_spec_self[p*SPEC_BITS+:SPEC_BITS]);
     end
     for (int s = 0; s < OPERANDS; s++) begin
@@ -81,6 +84,11 @@ class arb_env;
     o.claim_data = 64'(vif.fill_claim_data);
     o.claim_dest_valid = vif.fill_claim_dest_valid;
     return o;
+  endfunction
+
+  // Keep the speculation bits that the read stage takes at the next edge
+  function void hold_spec_next();
+    for (int p = 0; p < W; p++) spec_held[p] = 64'(vif.rd_spec_next[p*SPEC_BITS+:SPEC_BITS]);
   endfunction
 
   // Drive the inputs of one cycle
@@ -438,6 +446,7 @@ class arb_env;
     drive(in);
     #1;
     out = sample ();
+    hold_spec_next();
     if (trace) show(in, out);
     in.fill_taken = in.fill_valid && out.fill_ready;
     if (in.fill_taken || (in.fill_valid && removes(in, in.fill_thread, in.fill_rob))) begin
@@ -484,6 +493,7 @@ class arb_env;
       if (i > 0 && (vif.rd_valid != '0 || vif.fill_claim_valid))
         error("read stage or claim active in reset");
       if (i > 0 && vif.s_fill_ready) error("vif.s_fill_ready high in reset");
+      hold_spec_next();
       @(negedge vif.clk);
       cycle++;
     end
@@ -497,6 +507,7 @@ class arb_env;
     if (vif.s_fill_ready) error("vif.s_fill_ready high in the first cycle after reset");
     if (vif.rd_valid != '0) error("vif.rd_valid high in the first cycle after reset");
     foreach (models[i]) models[i].step(in, sample (), cycle);
+    hold_spec_next();
     @(negedge vif.clk);
     cycle++;
     now = sample ();

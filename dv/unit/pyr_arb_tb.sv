@@ -106,7 +106,7 @@ interface pyr_arb_if #(
   logic [W*TAG_BITS-1:0] rd_dest_tag;
   logic [W-1:0] rd_two_beat;
   logic [W-1:0] rd_hold;
-  logic [W*SPEC_BITS-1:0] rd_spec;
+  logic [W*SPEC_BITS-1:0] rd_spec_next;
   logic [W*SPEC_BITS-1:0] rd_spec_self;
   logic [W-1:0] rd_conflict_read;
   logic [W-1:0] rd_conflict_write;
@@ -233,7 +233,7 @@ module pyr_arb_tb #(
       .rd_dest_tag(bus.rd_dest_tag),
       .rd_two_beat(bus.rd_two_beat),
       .rd_hold(bus.rd_hold),
-      .rd_spec(bus.rd_spec),
+      .rd_spec_next(bus.rd_spec_next),
       .rd_spec_self(bus.rd_spec_self),
       .rd_conflict_read(bus.rd_conflict_read),
       .rd_conflict_write(bus.rd_conflict_write),
