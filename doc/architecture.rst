@@ -230,9 +230,9 @@ Read stage (``pyr_arb`` to ``pyr_repair``, ``pyr_byp``, ``pyr_prf``)
       * - ``rd_two_beat``, ``rd_hold``
         - W
         - two-beat read, and the write waits one cycle in the hold register
-      * - ``rd_spec``, ``rd_spec_self``
+      * - ``rd_spec_self``
         - W*SPEC_BITS
-        - speculation bits, with hits of the arbitration cycle cleared
+        - a load's own speculation slot, as in arbitration
       * - ``rd_conflict_read``, ``rd_conflict_write``
         - W
         - killed in arbitration for a read port or a write slot
@@ -325,10 +325,17 @@ Other signals
    bypass producer, nor written, and still completes. ``guard_fill_pause`` from
    ``pyr_sched`` stops fill claims. ``slot_data`` (OPERANDS*DATA_BITS) carries
    the crossbar output from ``pyr_prf`` to ``pyr_byp`` in the read cycle.
-   ``sel_spec`` (W*SPEC_BITS) carries the speculation bits of this cycle's
-   selection from ``pyr_sched`` to ``pyr_repair``, which matches them with the
-   resolutions of the next cycle and registers the misses of the arbitration
-   stage.
+   ``sel_spec`` and ``rd_spec_next`` (W*SPEC_BITS each) carry to
+   ``pyr_repair`` the speculation bits that the arbitration and read stages
+   take at the end of this cycle. ``sel_spec`` comes from this cycle's
+   selection in ``pyr_sched``. ``rd_spec_next`` comes from ``pyr_arb`` and
+   holds, for each port, the bits of the arbitration-stage micro-op or of a
+   two-beat read held for its second cycle, with this cycle's hits cleared.
+   It is the next state of the read-stage register and has no meaning for a
+   port that will be empty. ``pyr_repair`` matches both with this cycle's
+   resolutions, which it applies as ``spec_miss`` in the next cycle, and
+   registers the misses of each stage. A miss kill in either stage is then a
+   gate or two from a register.
 
 Wakeup and withdrawal
 ---------------------
