@@ -39,6 +39,14 @@ crossing 0.15 {rd_bank_read_en rd_bank_read_row rd_slot_read rd_slot_port}
 # gates, because each of them gates this cycle's wakeup and select.
 crossing 0.25 {rd_kill rd_pass wake_withdraw bcast_cancel spec_hit spec_miss}
 
+# The read-stage register of pyr_arb takes rd_spec_next at the next edge.
+# pyr_repair matches it with this cycle's resolutions into its read-stage miss
+# register, so that rd_kill and rd_pass start at a flop. With one read port
+# per bank the second-beat select waits on rd_flush (0.55). At the default
+# the bits leave after the hit clear at about 0.28 in make synth UNIT=pyr_arb,
+# and the match ends at about 0.75 in make synth UNIT=pyr_repair.
+crossing 0.70 {rd_spec_next}
+
 # The arbitration kill also carries ar_dropped, the scheduler's compare of the
 # issue group with its registered copy of the last cycle's flush. That compare
 # follows a flop like any registered crossing (0.20), and one OR in pyr_repair
