@@ -323,6 +323,69 @@ module pyr_ren_formal_top #(
   );
 `endif
 
+`ifdef PYR_REN_FORMAL_MAPS
+  wire [THREADS-1:0] seq_restore_wait;
+  wire [THREADS-1:0] seq_redo_active;
+  wire [THREADS*ID_BITS-1:0] seq_redo_head;
+  wire [THREADS*ID_BITS-1:0] seq_redo_stop;
+  wire [THREADS*CKPTS-1:0] ckpt_valid;
+
+  generate
+    for (t = 0; t < THREADS; t = t + 1) begin : g_state
+      assign seq_restore_wait[t] = dut.u_log.g_thread[t].u_seq.restore_wait_reg;
+      assign seq_redo_active[t] = dut.u_log.g_thread[t].u_seq.redo_active_reg;
+      assign seq_redo_head[t*ID_BITS+:ID_BITS] = dut.u_log.g_thread[t].u_seq.redo_head_reg;
+      assign seq_redo_stop[t*ID_BITS+:ID_BITS] = dut.u_log.g_thread[t].u_seq.redo_stop_reg;
+      assign ckpt_valid[t*CKPTS+:CKPTS] = dut.u_ckpt.g_thread[t].valid_reg;
+    end
+  endgenerate
+
+  pyr_ren_formal_map_lemmas #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS)
+  ) u_map_lemmas (
+      .clk(clk),
+      .rst(rst),
+      .log_head_reg(dut.u_log.head_reg),
+      .log_tail_reg(dut.u_log.tail_reg),
+      .entry_dest_reg(dut.u_log.entry_dest_reg),
+      .entry_release_reg(dut.u_log.entry_release_reg),
+      .entry_areg_reg(dut.u_log.entry_areg_reg),
+      .entry_tag_reg(dut.u_log.entry_tag_reg),
+      .entry_old_reg(dut.u_log.entry_old_reg),
+      .ready_reg(dut.u_log.ready_reg),
+      .log_room_reg(dut.u_log.log_room_reg),
+      .recover_clear_reg(dut.u_log.recover_clear_reg),
+      .cmt_write_valid(dut.u_log.cmt_write_valid),
+      .cmt_write_thread(dut.u_log.cmt_write_thread),
+      .cmt_write_areg(dut.u_log.cmt_write_areg),
+      .cmt_write_tag(dut.u_log.cmt_write_tag),
+      .cmt_free_tag(dut.u_log.cmt_free_tag),
+      .restore_wait(seq_restore_wait),
+      .redo_active(seq_redo_active),
+      .redo_head(seq_redo_head),
+      .redo_stop(seq_redo_stop),
+      .walk_head(walk_head),
+      .walk_end(walk_end),
+      .map_reg(dut.u_map.map_reg),
+      .cmap_reg(dut.u_map.cmap_reg),
+      .ckpt_valid(ckpt_valid),
+      .ckpt_first(dut.u_ckpt.entry_first),
+      .ckpt_map(dut.u_ckpt.entry_map),
+      .restore_valid(dut.u_ckpt.restore_valid),
+      .restore_thread(dut.u_ckpt.restore_thread),
+      .restore_ckpt(dut.u_ckpt.restore_ckpt),
+      .restore_first(dut.u_ckpt.restore_first),
+      .restore_map(dut.u_ckpt.restore_map)
+  );
+`endif
+
 
 `ifdef PYR_REN_FORMAL_RECOVER
   wire [THREADS-1:0] recover_active;
