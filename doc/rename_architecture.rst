@@ -15,16 +15,17 @@ consumer. The ports are specified in :doc:`rename_interface`.
     rename group                                                  dispatch
         |                                                            ^
         v                                                            |
-   +-------------+   +--------------+   +--------------+   +--------------------+
-   | pyr_ren_dep |-->| pyr_ren_map  |-->| pyr_ren_out  |-->| output queue,      |
-   | dependences |   | maps, old    |   | ready stage  |   | three groups       |
-   +-------------+   | tags         |   +--------------+   +--------------------+
-        |            +--------------+      ^       |
-        v               ^      ^           |       v
-   +--------------+     |      |        +----------------+
-   | pyr_ren_free |-----+      |        | pyr_ren_ready  |<--- written tags
-   | free list    |<--+        |        | ready table    |
-   +--------------+   |        |        +----------------+
+   +-------------+   +--------------+   +--------------------------------------+
+   | pyr_ren_dep |-->| pyr_ren_map  |-->| pyr_ren_out                          |
+   | dependences |   | maps, old    |   | ready stage, written-tag compare,    |<-- written
+   +-------------+   | tags         |   | output queue of three groups         |    tags
+        |            +--------------+   +--------------------------------------+
+        v               ^      ^           ^       |
+   +--------------+     |      |           |       v
+   | pyr_ren_free |-----+      |        +----------------+
+   | free list    |<--+        |        | pyr_ren_ready  |<--- written tags
+   +--------------+   |        |        | ready table    |
+                      |        |        +----------------+
                       |   +---------------+     +---------------+
         commit ------>+---| pyr_ren_log   |<--->| pyr_ren_ckpt  |
         flush ----------->| log, recovery |     | checkpoints   |
