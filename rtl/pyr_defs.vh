@@ -88,20 +88,6 @@ function integer pyr_load_index;
   end
 endfunction
 
-// Port mask bit for a class
-function pyr_carries;
-  input integer port;
-  input [CLASS_BITS-1:0] class_code;
-  begin
-    case (class_code)
-      CLASS_ALU: pyr_carries = PORT_CLASSES[port*MASK_BITS+MASK_ALU];
-      CLASS_MUL: pyr_carries = PORT_CLASSES[port*MASK_BITS+MASK_MUL];
-      CLASS_LOAD: pyr_carries = PORT_CLASSES[port*MASK_BITS+MASK_LOAD];
-      default: pyr_carries = 1'b0;
-    endcase
-  end
-endfunction
-
 // A port carrying several classes must keep its result cycles apart
 function pyr_mixed_port;
   input integer port;
