@@ -14,13 +14,15 @@ class-based SystemVerilog for Verilator 5.052.
 
 ## Register file
 
-This is release 1.0. Its RTL and constraints passed `make pnr` at commit
-81dcbb0, and its RTL and tests passed CI at commit f595050. Later commits
-change documents and the constraints only. The constraint change lets a unit
-without registers count its port delays from the clock. It leaves the block's
-delays as they were, and the routed layout of 81dcbb0 timed with the new file
-gives the same slack at both corners. The figures under Measured results are
-from those runs unless they name another commit.
+Release 1.0 of this block passed `make pnr` at commit 81dcbb0 and CI at
+commit f595050. Since then, timing work has changed the RTL of `pyr_arb`,
+`pyr_repair`, `pyr_flush` and the dispatch port binding of `pyr_sched`, with
+every behaviour at the ports kept, and two new signals between units got
+their budgets in `syn/unit.sdc`.
+The present RTL passes CI (Continuous integration below), but the reduced
+layout of `make pnr` has not been run on it, so it is not a release. The
+figures under Measured results are from the release runs unless they name
+another commit.
 
 ```
  dispatch (W slots)                                        flush
@@ -84,7 +86,8 @@ layout in [syn/README.rst](syn/README.rst).
 
 ## Rename engine
 
-The rename engine is new in this repository and is not yet part of a release.
+The rename engine is new in this repository and is not yet part of a release,
+because its layout has not yet run to the end.
 Every unit is in its final form, wired to its top and tested there, and its
 figures below name the make target and commit that measured them.
 
@@ -92,16 +95,17 @@ figures below name the make target and commit that measured them.
  rename group (W slots, one thread)                         dispatch (W slots)
       |                                                            ^
       v                                                            |
- +-------------+   +--------------+   +--------------+   +--------------------+
- | pyr_ren_dep |-->| pyr_ren_map  |-->| pyr_ren_out  |-->| output queue,      |
- | dependences |   | maps, old    |   | ready stage  |   | three groups       |
- +-------------+   | tags         |   +--------------+   +--------------------+
-      |            +--------------+      ^       |
-      v               ^      ^           |       v
- +--------------+     |      |        +----------------+
- | pyr_ren_free |-----+      |        | pyr_ren_ready  |<--- written tags
- | free list    |<--+        |        | ready table    |
- +--------------+   |        |        +----------------+
+ +-------------+   +--------------+   +--------------------------------------+
+ | pyr_ren_dep |-->| pyr_ren_map  |-->| pyr_ren_out                          |
+ | dependences |   | maps, old    |   | ready stage, written-tag compare,    |<-- written
+ +-------------+   | tags         |   | output queue of three groups         |    tags
+      |            +--------------+   +--------------------------------------+
+      v               ^      ^           ^       |
+ +--------------+     |      |           |       v
+ | pyr_ren_free |-----+      |        +----------------+
+ | free list    |<--+        |        | pyr_ren_ready  |<--- written tags
+ +--------------+   |        |        | ready table    |
+                    |        |        +----------------+
                     |   +---------------+     +---------------+
       commit ------>+---| pyr_ren_log   |<--->| pyr_ren_ckpt  |
       flush ----------->| log, recovery |     | checkpoints   |
@@ -154,6 +158,7 @@ synthesis in [syn/README.rst](syn/README.rst).
 | `make pnr UNIT=pyr_arb_fill` | one unit laid out at full default parameters with the unit budgets of `syn/unit.sdc` (outside CI) |
 | `make synth BLOCK=rename` | the rename engine's full default build through synthesis and slow-corner timing against `syn/rename.sdc` (outside CI) |
 | `make synth UNIT=pyr_ren_map` | one rename unit alone, timed against the budgets of `syn/rename_unit.sdc` (outside CI) |
+| `make pnr BLOCK=rename` | reduced-size layout of the rename engine through routing at both corners, with its gate-level checks (outside CI) |
 
 The test command is `make test` (CI runs it as `make test COVERAGE=1`). The builds in `builds.mk` are the default, one thread on 4 banks of 1R1W
 (t1b4), two threads on 8 banks of 2R2W with a 4-wide issue (t2b8), six threads
@@ -198,8 +203,7 @@ exits with an error, prints no summary line, or runs past its time limit
 the end CI prints the wall and processor time and the summary line of every
 stage, an estimate of the time on two cores, and the tail of each failing log.
 Every Verilator model of the run is compiled through ccache, so that a mutant
-build can reuse the objects of its baseline build. In the run of this release
-the cache served 76 of 2,716 compiles.
+build can reuse the objects of its baseline build.
 
 `make test` verilates each build of `builds.mk` once, compiles it at `-Og` in
 split files, and starts the tests of a build as soon as that build is ready,
@@ -211,26 +215,34 @@ time, which you should set on a machine short of memory. A test listed in `dv/te
 counted as known and does not fail the run, and one that passes prints a note.
 Unit tests are listed there as `unit UNIT BUILD TEST SEED REASON`.
 
-A clean-clone `bash .ci/run` at commit 07fd3f8, the first with the rename
-engine, with an empty HOME and all 8 jobs on an 8-core machine that a
-synthesis run and the tests of another branch shared, passed every stage in
-1,595 s (26.6 minutes) and 7,841 processor seconds. Later commits change
-documents and the flow scripts only. On a 2-core machine the run would take at
-least the processor seconds over two, about 65 minutes. That is an estimate
-and has not been measured.
+A clean-clone `bash .ci/run` at commit 1475c26, with an empty HOME and 6 jobs
+on an 8-core machine that a layout run (`make pnr BLOCK=rename`, 3 cores)
+shared, passed every stage in 1,425 s (23.8 minutes) and 8,454 processor
+seconds. On a 2-core machine the run would take at least the processor
+seconds over two, about 70 minutes. That is an estimate and has not been
+measured.
 
 | Stage | Seconds | Processor seconds | Result |
 | --- | --- | --- | --- |
-| lint | 564 | 499 | every build of both blocks clean |
-| elab | 421 | 326 | every build of both blocks clean |
-| test | 1,534 | 4,504 | `151 passed, 0 failed` (113 of the register file as in its release, 37 of the rename engine and the integrated test) |
-| coverage | 5 | 4 | register file lines 98.9%, branches 98.5%, 51 of 51 cover points, rename engine lines 98.5%, branches 97.1%, 13 of 13 cover points |
-| formal | 1,195 | 705 | `10 passed, 0 failed` (7 of the register file, 3 of the rename engine) |
-| mutants | 1,595 | 1,803 | 56 killed, 0 survived, 3 equivalent, 1 waived (30 live rows of each block) |
+| lint | 551 | 669 | every build of both blocks clean |
+| elab | 413 | 456 | every build of both blocks clean |
+| test | 1,420 | 4,540 | `153 passed, 0 failed` (113 of the register file, 37 of the rename engine and 3 integrated) |
+| coverage | 5 | 4 | register file lines 97.6%, branches 93.8%, 51 of 51 cover points, rename engine lines 100.0%, branches 98.9%, 13 of 13 cover points |
+| formal | 870 | 833 | `10 passed, 0 failed` (7 of the register file, 3 of the rename engine) |
+| mutants | 1,190 | 1,952 | 56 killed, 0 survived, 3 equivalent, 1 waived (30 live rows of each block) |
 
-The register file's models are now grouped into eight C++ files each, which
-took the compile of the default build with coverage from 786 to 543
-processor seconds in this run.
+The register file's lines and branches in that run include the width and
+latency functions of `rtl/pyr_defs.vh`, which run only at elaboration, and
+`pyr_carries`, which nothing called any more. Commit 5e43739 removes
+`pyr_carries`, and 85ed2da excludes the three functions. A second run at
+85ed2da with 8 jobs beside the same layout took 1,885 s and 9,104 processor
+seconds. Its coverage report gave the register file 100.0% of lines and 98.5%
+of branches, and every stage but mutants passed. Mutant m23 survived there,
+because on t1b4, with one thread, the fault (a thread taken from the wrong
+in-flight slot) changes only an out-of-range read at slot 0, whose value
+Verilator does not fix. Its row now runs on t2b8, whose two threads show the
+fault, and the run of that row alone at dbc061c killed it. The cache served
+119 of 1,450 compiles in both runs.
 
 ## Coverage
 
@@ -340,44 +352,51 @@ in a per-dispatch serial number, so two producers never write equal values.
 Timing is at 384 MHz (2,604 ps) at the slow corner before placement. A unit
 run (`make synth UNIT=...`) takes the budgets of `syn/unit.sdc` for the
 signals between units, and the aim is a slack of at least 10% of the period
-(260 ps) on every path. Each figure after names the commit of the RTL it was
-measured on. "Before" is the RTL at the start of this timing work, and where it
-names no commit, that commit was not recorded.
+(260 ps) on every path. Every figure below was measured with the present
+constraints on the commit it names, and the unit's RTL has not changed since.
+The release 1.0 figures are kept for comparison, and those of
+`pyr_sched_bind`, `pyr_repair` and `pyr_iq` were taken before `ar_kill` moved
+to 0.30 of the period.
 
-| Unit (`make synth UNIT=`) | Before | After | Worst path after |
+| Unit (`make synth UNIT=`) | Release 1.0 | Now | Worst path now |
 | --- | --- | --- | --- |
-| `pyr_sched`, wakeup-select loop | +213 ps (253,974 cells, 7fd417e) | +224.9 ps (258,832 cells, 144b4b9) | `wake_withdraw` through the entry clear, request, age-matrix grant and select-cycle lane tag into the speculation bits of `pyr_sched_wake` (`ready_reg` +231.8 ps) |
-| `pyr_sched_bind`, dispatch port binding | -266 ps (inside `pyr_sched`, 7fd417e) | -89.0 ps (6,209 cells, 89b8eea) | `s_flush_rob` through the flush compare of the dispatch slots to `disp_port` |
-| `pyr_repair` | -793 ps (1,933 cells, 7fd417e) | -178.1 ps (1,325 cells, 89b8eea) | `rd_conflict_read` through the following-group kill to `wake_withdraw` |
-| `pyr_iq` | -248 ps (block run of the earlier scheduler) | -32.5 ps (54,784 cells, 89b8eea) | `s_flush_rob` through the flush compare of the dispatch slots to `disp_write` |
-| `pyr_arb` | -208.2 ps (28,590 cells, 7fd417e) | +283.3 ps (25,926 cells, 4e8ae36) | `rd_conflict_read` register to its port |
-| `pyr_byp` | -79.0 ps (45,037 cells) | +229.8 ps (52,157 cells, 4e8ae36) | `s_result_valid` to `wr_valid` |
-| `pyr_prf` | +47.5 ps (449,122 cells) | +295.2 ps (4e8ae36) | `wr_valid` to a bank row register |
-| `pyr_bank_ram` | +278.0 ps (18,685 cells) | +278.0 ps (unchanged) | `read_addr` to `read_data` |
-| `pyr_arb_fill` | +391.4 ps (1,129 cells) | +362.4 ps (810 cells, 7b47f11) | `s_flush_rob` to `fill_claim_valid` |
+| `pyr_sched`, wakeup-select loop | +224.9 ps (258,832 cells, 144b4b9) | +1.9 ps (256,632 cells, 5cbcb1c) | the registered flush id (`last_flush_rob_reg`) through the compare with the select-stage ids to `ar_dropped` |
+| `pyr_sched_bind`, dispatch port binding | -89.0 ps (6,209 cells, 89b8eea) | +76.0 ps (4,361 cells, 5cbcb1c) | `s_disp_class` through the class rank to `disp_port` |
+| `pyr_repair` | -178.1 ps (1,325 cells, 89b8eea) | +78.7 ps (1,441 cells, af229b9) | `rd_conflict_any` to `bcast_cancel` |
+| `pyr_iq` | -32.5 ps (54,784 cells, 89b8eea) | +12.0 ps (54,082 cells, da25f3b) | `s_disp_valid` through the slot compare to `disp_write` |
+| `pyr_arb` | +283.3 ps (25,926 cells, 4e8ae36) | +282.6 ps (26,177 cells, af229b9) | `rd_conflict_read` register to its port |
+| `pyr_byp` | +229.8 ps (52,157 cells, 4e8ae36) | +258.8 ps (52,437 cells, d432633) | a flight destination register to `wr_due` |
+| `pyr_prf` | +295.2 ps (449,122 cells, 4e8ae36) | not measured again | `wr_valid` to a bank row register |
+| `pyr_bank_ram` | +278.0 ps (18,685 cells) | +319.1 ps (22,352 cells, d432633) | `read_addr` to `read_data` |
+| `pyr_arb_fill` | +362.4 ps (810 cells, 7b47f11) | +372.7 ps (804 cells, d432633) | `s_flush_rob` to `fill_claim_valid` |
 
-The `pyr_sched` figure after is of the scheduler branch before the new
-dispatch binding was merged, so its own worst path (-237.8 ps) is in the old
-binding. The `pyr_repair`, `pyr_iq` and `pyr_sched_bind` figures were taken
-before `syn/unit.sdc` moved `ar_kill` to 30% of the period.
+Four changes took the units to their budgets. The following-group kill of
+`pyr_repair` comes from a conflict summary that `pyr_arb` registers, and the
+load-miss kills of the arbitration and read stages come from a miss match
+registered a cycle ahead, the read stage's from the next-state spec bits of
+`pyr_arb` (`rd_spec_next`). The flush compare of `pyr_flush` compares ROB ages
+in a tree. The dispatch port binding no longer waits for the flush compare: a
+flushed slot still counts when the slots above it are bound, which the
+interface allows, and `pyr_iq` drops it. The nested ternaries of parameters
+that sized ports became constant functions of `rtl/pyr_defs.vh`
+(`pyr_index_bits`, `pyr_largest`, `pyr_smallest`). `pyr_prf` was not run
+again, because its RTL has not changed since 4e8ae36 and a run takes over an
+hour, so its figure predates the constraint change of release 1.0.
 
-`make synth` of the full default build at commit b7d4694 gives 840,068 cells
-and a worst setup slack of +141.9 ps at the slow corner before placement, with
-no negative slack on any path. The RTL of this release differs from b7d4694
-only in which ports broadcast a one-cycle class in their select cycle, and that
-choice is the same for the default build. The ten worst paths all run from
-`s_flush_rob` (an input at 30% of the period) into the per-port counts of
-`pyr_iq` (+141.9 ps to +219.0 ps). The register file takes 445,630 of the
-cells, the scheduler 256,044, the bypass 55,309, the queue 54,959, arbitration
-26,776 and repair 1,350. The unit figures above are tighter than the block
-figure because a unit run fixes every signal between units at its budget in
-`syn/unit.sdc`, and the paths of the block need not use those budgets in
-full.
-
-The same run at commit 04ee4b5, before the changes of the table above, gave
-944,572 cells and -598.3 ps (total -1,838 ns), with its worst paths from
-`s_flush_rob` through the flush compare of `pyr_repair` into the speculation
-bits of `pyr_sched_wake`.
+`make synth` of the full default build at commit d432633 gives 851,227 cells
+and a worst setup slack of +176.7 ps at the slow corner before placement, with
+no negative slack on any path (+141.9 ps at b7d4694 for release 1.0). The aim
+of 260 ps is missed on the ten worst paths (+176.7 ps to +257.2 ps), which all
+run from `s_flush_rob` (an input at 0.30 of the period) through the flush
+compare of the queue entries and the count of flushed entries of each port
+into the per-port counts of `pyr_iq`. The register file takes 447,261 of the
+cells, the scheduler 255,044, the bypass 65,402, the queue 55,382,
+arbitration 26,732 and repair 1,406. The later commits of the table above
+change the dispatch port binding and the read-stage miss of repair, which are
+not on these paths, and the block has not been synthesized again since. The
+unit figures are tighter than the block figure because a unit run fixes every
+signal between units at its budget in `syn/unit.sdc`, and the paths of the
+block need not use those budgets in full.
 
 ### Layout
 
@@ -418,21 +437,24 @@ port delays from a virtual clock of one latency (280 ps), while the clock tree
 is about 140 ps long at the fast corner. The port delays are now counted from
 a register clock pin of the block, which follows the tree at each corner.
 
-`make pnr UNIT=<module>` lays out one unit at default size. Two units were
-laid out with the present constraints at commit 060119d (the RTL of this
-release), and both passed with no DRC violation and no unrouted net.
+`make pnr UNIT=<module>` lays out one unit at default size. Three units were
+laid out with the present constraints, and each passed with no DRC violation
+and no unrouted net. The RTL of each has not changed since the commit named.
 
-| Unit (`make pnr UNIT=`) | Cells after routing | Cell area in core | Setup, hold at WC | Setup, hold at BC |
-| --- | --- | --- | --- | --- |
-| `pyr_bank_ram` | 21,328 | 2,751.3 um2 in 7,752.3 um2 | +18.1 ps, +35.8 ps | +295.4 ps, +14.5 ps |
-| `pyr_arb_fill` | 875 | 140.3 um2 in 380.0 um2 | +318.4 ps, +50.1 ps | +460.6 ps, +43.2 ps |
+| Unit (`make pnr UNIT=`) | Commit | Cells after routing | Cell area in core | Setup, hold at WC | Setup, hold at BC |
+| --- | --- | --- | --- | --- | --- |
+| `pyr_bank_ram` | 060119d | 21,328 | 2,751.3 um2 in 7,752.3 um2 | +18.1 ps, +35.8 ps | +295.4 ps, +14.5 ps |
+| `pyr_arb_fill` | 060119d | 875 | 140.3 um2 in 380.0 um2 | +318.4 ps, +50.1 ps | +460.6 ps, +43.2 ps |
+| `pyr_repair` | af229b9 | 1,864 | 226.7 um2 in 542.9 um2 | +65.5 ps, +12.3 ps | +169.5 ps, +9.6 ps |
 
 One bank takes 2,751.3 um2 of cells, so the sixteen banks of the default
 build take 44,021 um2 before their wiring is counted. The bank's WC setup
 slack after routing (+18.1 ps) is much lower than the +278.0 ps of its unit
-synthesis before placement, and the cause has not been traced. `pyr_repair`
-was laid out only at 0815abd, before its timing change (-730.3 ps setup at
-WC), and `pyr_arb` has not been laid out. The flow, its constraints and
+synthesis before placement, and the cause has not been traced. The layout of
+`pyr_repair` at d432633 missed setup at WC by 48.4 ps, from `rd_spec` through
+the load-miss match of the read stage to `rd_pass`, and registering that match
+a cycle ahead (af229b9) closed it. `pyr_arb` (26,177 cells) has not been laid
+out. The flow, its constraints and
 reports are in [syn/README.rst](syn/README.rst).
 
 ### Formal proofs
@@ -482,19 +504,28 @@ and 2.000 on ren_t1w2 in both patterns. `recover_bound`, `flush_ckpt_edges`,
 `flush_nested` and `flush_all_threads` assert the recovery bound of the
 interface (the ready bit low in F + 1 and high again by F + 2 + max(k, 1)),
 and every recovery in them met it with no cycle to spare. The bound
-recovery checker asserts the same bound in every rename test.
+recovery checker asserts the same bound in every rename test, with the
+restore point and k worked out from the ports by the rule of the interface,
+and it fails a restore from an older point than that rule allows
+(`recover_old`).
 
 ### Tests
 
 The rename engine has 37 top-level tests on its five builds (random, flush,
 reset, and directed tests of every corner case of its architecture and every
-finding of its design review), and one integrated test (`integration` on
-int_default) in which its default build drives the register file block's
-default build from reset for 20,000 cycles. In that test the engine's
+finding of its design review), and three integrated tests on int_default, in
+which its default build drives the register file block's default build for
+20,000 cycles: `integration` on two seeds, and `integration_reset`, which
+resets both blocks twice in mid-traffic and offers a flush, results and a
+fill in the first cycle after each reset. In these tests the engine's
 written-tag lanes are the register file's 17 write lanes, every operand value
 is checked against a value model of program order, both blocks' bound
 checkers run, and every thread wraps its ROB ids and fills its window of 127
-micro-ops several times. The reference model checks every shown micro-op's ROB
+micro-ops several times. `protocol_errors` breaks every rule of the
+interface's protocol-error list on purpose, among them a flush naming a
+micro-op still inside the engine (`flush_unshown`) and a commit of a
+micro-op not yet shown (`cmt_unshown`), and expects exactly those rules to
+fire. The reference model checks every shown micro-op's ROB
 id, source tags, source ready bits and destination tag, and the bound checkers
 check tag conservation, every pop and push of the free list, the recovery
 bound and the environment's rules in every cycle.
@@ -520,40 +551,77 @@ checkpoints, ROB ids of 4 bits). The recovery bound (`recover_start`,
 Tag conservation, no pop of a live tag and no double release (`tag_conserved`,
 `tag_taken`, `tag_push_free`, `tag_push_twice`) are proved to depth 9 only,
 and the cover task reaches all seven of its events. Five planted bugs
-(`formal/run_faults.sh`) each fail their task. The tasks, depths and gaps are
-in [formal/README.rst](formal/README.rst).
+(`formal/run_faults.sh`) each fail their task. A fourth task, `ren_maps`,
+holds the helper invariants that an induction of the tag properties needs
+(the maps, checkpoints and old tags of the log tied to the committed map),
+but it is not decided within 15 minutes, so `make formal` does not run it.
+The tasks, depths and gaps are in [formal/README.rst](formal/README.rst).
 
 ### Mutants
 
 `make mutants` runs 30 rows drawn across the engine's units from commit
-4a0bcd1 (m45 to m74, and m75 drawn at 8d9eae1 in place of m61, which does
-not build). These are deliberate test bugs, applied to copies only. Of the 30
-live rows, 29 are killed, and m52 (the reset value of the output stage's watch
-bits) is shown equivalent from reset on every rename build by a SymbiYosys
-miter. None is waived. The rows took 638 processor seconds with an empty
-compiler cache.
+4a0bcd1 (m45 to m74), with m75 drawn at 8d9eae1 in place of m61, which does
+not build, m76 to m78 drawn at f4bef9b in place of m58, m62 and m66, whose
+lines the timing work removed, and m79 drawn at 25e1852 in place of m77,
+which does not build. These are deliberate test bugs, applied to copies only.
+m78 (the range check of a source register) first survived, because
+`protocol_errors` named registers past the first one out of range. The test
+now names `AREGS` itself, and kills it. m52 (the reset value of the output
+stage's watch bits) is shown equivalent from reset on every rename build by a
+SymbiYosys miter. None is waived. The CI run under Continuous integration
+gives the outcome of every row.
 
 ### Synthesis
 
-`make synth BLOCK=rename` of the full default build at commit 1814c50 gives
-278,761 cells and a worst setup slack of +32.1 ps at the slow corner before
-placement, against the aim of 260 ps. Its worst path runs from a release walk
-register of `pyr_ren_log` through the urgency compare, the lane grant and the
-walk read into the push compaction of `pyr_ren_free`. Unit runs
-(`make synth UNIT=...`) against the budgets of `syn/rename_unit.sdc` give the
-figures below.
+`make synth BLOCK=rename` of the full default build at commit f4bef9b gives
+294,188 cells and a worst setup slack of +110.0 ps at the slow corner before
+placement, against the aim of 260 ps. The first run, at 1814c50, gave
+278,761 cells and +32.1 ps. The worst paths are the one combinational path of
+the engine, from `m_disp_ready` through the thread select of the head group to
+`m_disp_valid`, which the port budgets of `syn/rename.sdc` give 0.10 of the
+period (260 ps), so its slack can never reach the aim. Every other path has
+at least +474.3 ps, the worst of them from a release walk register of
+`pyr_ren_log` into the free list's slot tags. Commit d1a4d8b, after that run,
+writes the slot prefix of `pyr_ren_dep` as one AND a slot, with the same
+logic.
 
-| Unit | Cells | Slack | Worst path |
-| --- | --- | --- | --- |
-| `pyr_ren_dep` | 1,169 | -69.8 ps | `s_ren_valid` through the slot prefix to `dest_use` |
-| `pyr_ren_free` | 33,604 | +31.9 ps | `rec_push_valid` through the push count to `free_room_next` |
-| `pyr_ren_map` | 42,064 | -24.5 ps | `new_tag` through the tag select to `old_tag` |
-| `pyr_ren_ckpt` | 42,867 | +292.6 ps | restore registers to their ports |
-| `pyr_ren_ready` | 38,461 | -310.4 ps | `s_wr_valid` through the written decode and the table lookup to `stage_src1_written` |
-| `pyr_ren_out` | 6,992 | +107.6 ps | `m_disp_ready` through the head thread select to `m_disp_valid` |
-| `pyr_ren_log` | 127,808 | -157.7 ps | `s_ren_thread` through the tail select to `ren_rob` |
+Unit runs (`make synth UNIT=...`) against the budgets of
+`syn/rename_unit.sdc` give the figures below. Each was measured on the commit
+it names, and the RTL and budgets of `pyr_ren_free` and `pyr_ren_ckpt` have
+not changed since theirs.
 
-The engine has not been laid out.
+| Unit | Cells | Slack | Commit | Worst path |
+| --- | --- | --- | --- | --- |
+| `pyr_ren_dep` | 1,215 | +3.0 ps | d1a4d8b | `s_ren_valid` through the slot prefix to `dest_use` |
+| `pyr_ren_free` | 33,604 | +31.9 ps | 1814c50 | `rec_push_valid` through the push count to `free_room_next` |
+| `pyr_ren_map` | 40,934 | +53.0 ps | 286249f | `ren_thread` through the thread select to `snapshot` |
+| `pyr_ren_ckpt` | 42,867 | +292.6 ps | 1814c50 | restore registers to their ports |
+| `pyr_ren_ready` | 28,861 | +468.5 ps | db08e32 | `s_wr_valid` into the ready table |
+| `pyr_ren_out` | 21,928 | +110.0 ps | db08e32 | `m_disp_ready` through the head thread select to `m_disp_valid` |
+| `pyr_ren_log` | 133,518 | -146.6 ps | dfaf59b | `s_ren_thread` through the tail select to `ren_rob` |
+
+The written-lane compare moved from `pyr_ren_ready` into `pyr_ren_out`, next
+to the registers that take its result, so the late lane valids no longer
+cross between units (-310.4 ps before). The map's write select became its own
+module (`pyr_ren_map_write`), and so did the log's take decision and pointer
+steps (`pyr_ren_log_take`). A module of its own keeps synthesis from hanging
+the short paths to the unit's ports at the far end of one buffer chain.
+
+### Layout
+
+`make pnr BLOCK=rename` lays the engine out at a reduced size, because the
+full build is about 290,000 cells: 2 threads of 16 registers, 128 physical
+registers, width 4, ROB ids of 5 bits, 2 checkpoints, 4 written lanes and 4
+opcode bits. These keep the per-thread flush, alternating groups, the wait
+for the recovery push lanes, both restore sources and the dependence logic of
+a wide group. Its synthesized netlist goes through the gate-level checks of
+`syn/gate/pyr_ren_gate_tb.v` in Icarus from X: `reset`, which checks every
+control output known and idle after reset, and `directed`, 38 groups on two
+threads with in-group dependences, checkpoint requests and a checkpoint miss,
+a stalled consumer, a flush with recovery and ROB id wrap, checked against a
+model of the interface in the testbench. At 1475c26 synthesis gave 33,504
+cells and both checks passed on the netlist, but the layout did not finish
+routing (Known issues).
 
 ## Known issues
 
@@ -561,18 +629,37 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 
 ### Register file
 
-- Full-size timing meets the clock (`make synth`, +141.9 ps before
-  placement) but not the aim of a 10% margin (260 ps). The unit runs, which
-  fix the signals between units at the budgets of `syn/unit.sdc`, still miss in
-  `pyr_repair` (-178.1 ps, the following-group kill from the read-stage
-  conflict bits to the wakeup withdrawal), in the dispatch port binding
-  (-89.0 ps) and in `pyr_iq` (-32.5 ps), both on the flush compare of the
-  dispatch slots. The full block has not been placed and routed at full size.
-- The block is laid out at a reduced size only (Layout above), because the
-  full build is over 800,000 cells. The full build is synthesized and timed
-  before placement. Of the units, `pyr_bank_ram` and `pyr_arb_fill` have been
-  laid out at default size with the present constraints, `pyr_repair` only
-  with earlier ones, and `pyr_arb` not at all.
+- Full-size timing meets the clock (`make synth`, +176.7 ps before placement
+  at d432633) but not the aim of a 10% margin (260 ps). The ten worst paths
+  run from `s_flush_rob` through the flush compare of the queue entries and
+  the count of flushed entries of each port into the per-port counts of
+  `pyr_iq`. In the unit run of `pyr_iq` these paths have +207.5 ps (OpenSTA on
+  the netlist of `make synth UNIT=pyr_iq` at da25f3b), about 970 ps of it in
+  the 64-entry count and its subtraction. Counting the flushed entries in two
+  halves and subtracting them after the allocation sums came out worse
+  (+147.8 ps) and was not kept. After the tree compare of the flush ages and
+  that attempt, the miss stands. Keeping the port counts in carry-save form,
+  or comparing the flush id as decoded halves against masks built from the
+  registered entry ids, has not been tried.
+- `pyr_sched` meets its unit budgets by +1.9 ps at 5cbcb1c, but the same
+  path, from the registered flush id through the compare with the
+  select-stage ROB ids to `ar_dropped`, had -59.8 ps at d432633 with the same
+  logic. Synthesis moves it by about 60 ps between runs, so the unit has no
+  margin there.
+- The full block has not been placed and routed at full size. It is laid out
+  at a reduced size only (Layout above), because the full build is over
+  800,000 cells. Of the units, `pyr_bank_ram`, `pyr_arb_fill` and `pyr_repair`
+  have been laid out at default size with the present constraints, and
+  `pyr_arb` has not.
+- The dispatch port binding counts a slot that is flushed in its dispatch
+  cycle when it binds the slots above it, so in a flush cycle a surviving slot
+  can be bound to another port than it would be without the flushed slot. The
+  interface leaves the binding open, the scheduler unit testbench notes each
+  such binding, and `pyr_iq` drops the flushed slot.
+- The budget of `rd_spec_next` (0.70 of the period) is set by the second beat
+  of a two-beat read, which only builds with one read port per bank have. The
+  unit runs and layouts are of the default build, with four read ports, so
+  that path has never been timed.
 - The formal proofs hold at the proof build only, and they check control,
   never data values. No planted bug makes `cmpl_issued` or `cmpl_distinct`
   fail on its own, `write_tag_once` cannot fail first at the proof build, and
@@ -627,35 +714,44 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 
 ### Rename engine
 
-- Full-size timing meets the clock (`make synth BLOCK=rename`, +32.1 ps before
-  placement) but not the aim of a 10% margin (260 ps). The unit runs miss the
-  budgets of `syn/rename_unit.sdc` in `pyr_ren_ready` (-310.4 ps, the
-  written-lane decode and table lookup of the source-ready stage),
-  `pyr_ren_log` (-157.7 ps on the tail select, -85.8 ps on the flush window
-  compare into `ren_keep`, -59.8 ps on the release walk into the push lanes),
-  `pyr_ren_dep` (-69.8 ps) and `pyr_ren_map` (-24.5 ps). These are the first
-  runs, and no path has been restructured yet.
+- Full-size timing meets the clock (`make synth BLOCK=rename`, +110.0 ps
+  before placement at f4bef9b, +32.1 ps at 1814c50) but not the aim of a 10%
+  margin (260 ps). The miss is on one path, from `m_disp_ready` through the
+  thread select of the head group to `m_disp_valid`, which the port budgets
+  of `syn/rename.sdc` give 260 ps in all, so no RTL can reach the aim there.
+  Every other path has at least +474.3 ps.
+- `pyr_ren_log` misses its unit budgets after two attempts (`make synth
+  UNIT=pyr_ren_log`, -146.6 ps at dfaf59b, -157.7 ps before): `s_ren_thread`
+  through the tail select to `ren_rob`, and -113.3 ps from the flush to
+  `flush_take`. Synthesis sees only the period, not the unit budgets, and hangs
+  the short paths to the unit's ports at the far end of buffer chains, so the
+  `ren_rob` figure moved from +11.9 ps to -146.6 ps between two runs of the
+  same logic. `pyr_ren_dep` meets its budgets with +3.0 ps, and its group
+  decode has 260 ps in all between the group's arrival and `dest_use`, so it
+  cannot reach the aim either.
 - `syn/rename.sdc` takes `m_disp_ready` at 0.20 of the period, but the register
   file block's constraints promise its `s_disp_ready` only by 0.40, and the
   path from `m_disp_ready` through `m_disp_valid` to the register file's
   `s_disp_valid` (due at 0.30) cannot meet both. The two blocks have not been
   synthesized together.
-- The engine has not been laid out. Its full build is 278,761 cells, and no
-  reduced size has been chosen.
+- The engine has not been laid out to the end. `make pnr BLOCK=rename` at the
+  reduced size (Layout above) ran at 1475c26: synthesis gave 33,504 cells and
+  the netlist passed both gate-level checks, but detailed routing was still in
+  its second pass (14,932 violations after the first) when this README was
+  written, so there is no slack, DRC or unrouted-net figure. Two earlier runs
+  were stopped before routing ended, one for an RTL change and one when the
+  disk filled.
 - The formal tag properties (`tag_conserved`, `tag_taken`, `tag_push_free`,
   `tag_push_twice`) are proved to depth 9 only, which reaches the first
   release-walk and commit pushes but no wrap of the free list or the ROB ids.
-  Closing them by induction needs invariants that tie the log's old tags, the
-  maps and the checkpoints to the committed map, which are not written.
-  `recover_late` takes k from the restore point the engine chose, so a
-  checkpoint search that picked too old a point would not fail it, and the
-  recovery checker of the simulation does the same. Both excuse the cycles in
-  which the engine's own `free_room_next` or `out_room_next` is low.
-- The protocol checker's `flush_unshown` rule (a flush naming a micro-op still
-  inside the engine) was seen to fire only on a scratch environment, and no
-  test of the list breaks it. No test breaks the rule of a commit of a
-  micro-op not yet shown, after which the interface leaves the ready bits of
-  queued groups unspecified.
+  The helper invariants of the `ren_maps` task tie the log's old tags, the
+  maps and the checkpoints to the committed map, but with them and the counts
+  of tags in each place the induction was not decided in 15 minutes by Yices,
+  Bitwuzla, Boolector or ABC PDR. `recover_late` takes k from the restore
+  point the engine chose, so in the proof a checkpoint search that picked too
+  old a point would not fail it, and only the simulation checker's
+  `recover_old` catches that. Both the proof and the checker excuse the cycles
+  in which the engine's own `free_room_next` or `out_room_next` is low.
 - The ports cannot show old tags or the cycle of a release. The tests check old
   tags through the tags the engine gives out again and the tag checker, and
   `free_empty_refill` arranges commit and walk releases for one cycle without
@@ -663,7 +759,14 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 - The reference model and the directed tests leave the release of a
   checkpoint open for two cycles after its first micro-op commits, because the
   interface does not give that cycle, so a late release is not caught.
-- The integrated test runs one seed on one build, with one reset at the start,
-  and breaks neither block's rules.
+- The integrated tests break neither block's rules, and they reset both
+  blocks together, because neither interface specifies a reset of one block
+  alone.
+- The gate-level directed test of the engine cannot tell the ready-bit rule
+  of a source written inside its own group from the rule of written tags,
+  because in legal traffic such a tag is never written before it is shown. It
+  checks a tag freed by a commit as free only from c + 2 and a flushed one
+  from F + 3, so a later release passes, and it checks a checkpoint miss only
+  while the number of free checkpoints is certain.
 - `perf_ckpt_miss` and the other `perf_` outputs show their power-up values in
   the first cycle of reset, which the interface allows.
