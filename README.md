@@ -737,8 +737,8 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 - The engine has not been laid out to the end. `make pnr BLOCK=rename` at the
   reduced size (Layout above) ran at 1475c26: synthesis gave 33,504 cells and
   the netlist passed both gate-level checks, but detailed routing was still in
-  its second pass (14,932 violations after the first) when this README was
-  written, so there is no slack, DRC or unrouted-net figure. Two earlier runs
+  its third pass (14,932 violations after the first and 3,413 after the
+  second) when this README was written, so there is no slack, DRC or unrouted-net figure. Two earlier runs
   were stopped before routing ended, one for an RTL change and one when the
   disk filled.
 - The formal tag properties (`tag_conserved`, `tag_taken`, `tag_push_free`,
