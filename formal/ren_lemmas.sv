@@ -138,8 +138,6 @@ module pyr_ren_formal_map_lemmas #(
   `include "pyr_ren_defs.vh"
 
   localparam MAP_ENTRIES = THREADS * AREGS;
-  localparam [ROB_BITS-1:0] ROOM_LIMIT = IN_FLIGHT - WIDTH;
-  localparam [ROB_BITS-1:0] WIDTH_ID = WIDTH;
 
   // Each commit stage lane frees the tag its register held before it
   genvar k;
@@ -199,6 +197,27 @@ module pyr_ren_formal_map_lemmas #(
     else older = a[LOG_BITS-1:0] > b[LOG_BITS-1:0];
   endfunction
 
+  // Check the log pointers and walks
+  pyr_ren_formal_log_lemmas #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS)
+  ) u_log_lemmas (
+      .clk(clk),
+      .rst(rst),
+      .log_head_reg(log_head_reg),
+      .log_tail_reg(log_tail_reg),
+      .log_room_reg(log_room_reg),
+      .recover_clear_reg(recover_clear_reg),
+      .walk_head(walk_head),
+      .walk_end(walk_end)
+  );
+
   genvar t;
   genvar i;
   genvar c;
@@ -209,27 +228,9 @@ module pyr_ren_formal_map_lemmas #(
       wire [ROB_BITS-1:0] used = tail - head;
       wire [ROB_BITS-1:0] walk_from = walk_head[t*ROB_BITS+:ROB_BITS] - head;
       wire [ROB_BITS-1:0] walk_to = walk_end[t*ROB_BITS+:ROB_BITS] - head;
-      wire [ROB_BITS-1:0] walk_ahead = walk_head[t*ROB_BITS+:ROB_BITS] - tail;
-      wire walk_done = walk_head[t*ROB_BITS+:ROB_BITS] == walk_end[t*ROB_BITS+:ROB_BITS];
       wire [ROB_BITS-1:0] redo_reach = tail - redo_head[t*ROB_BITS+:ROB_BITS];
       wire [ROB_BITS-1:0] restore_reach = tail - restore_first;
       wire restoring = restore_wait[t] && restore_ckpt;
-
-      ren_log_used :
-      assert property (@(posedge clk) rst || used <= IN_FLIGHT);
-
-      ren_log_room :
-      assert property (@(posedge clk) rst || log_room_reg[t] == (used <= ROOM_LIMIT));
-
-      // Walks stay outside the entries in flight, and a ready thread keeps
-      // its walk a group ahead of the tail
-      ren_walk_range :
-      assert property (@(posedge clk)
-          rst || walk_done || (walk_from >= used && walk_to >= walk_from && walk_to <= IN_FLIGHT));
-
-      ren_walk_clear :
-      assert property (@(posedge clk)
-          rst || !recover_clear_reg[t] || walk_done || walk_ahead >= WIDTH_ID);
 
       ren_ready_state :
       assert property (@(posedge clk)
@@ -455,7 +456,6 @@ module pyr_ren_formal_recover_lemmas #(
   `include "pyr_ren_defs.vh"
 
   localparam [ROB_BITS-1:0] WIDTH_ID = WIDTH;
-  localparam [31:0] ROOM_VALUE = IN_FLIGHT - WIDTH;
 
   // Skip the first cycle after reset, whose ready bits come from reset
   reg [1:0] settle = 2'b00;
@@ -473,37 +473,39 @@ module pyr_ren_formal_recover_lemmas #(
   assert property (@(posedge clk)
       rst || !settled || (free_room_q == free_room_reg && out_room_q == out_room_reg));
 
+  // Check the log pointers and walks
+  pyr_ren_formal_log_lemmas #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS)
+  ) u_log_lemmas (
+      .clk(clk),
+      .rst(rst),
+      .log_head_reg(log_head_reg),
+      .log_tail_reg(log_tail_reg),
+      .log_room_reg(log_room_reg),
+      .recover_clear_reg(recover_clear_reg),
+      .walk_head(walk_head),
+      .walk_end(walk_end)
+  );
+
   genvar t;
   generate
     for (t = 0; t < THREADS; t = t + 1) begin : g_thread
       wire [4:0] thread_age = age[t*5+:5];
       wire [ROB_BITS-1:0] stop = flush_id[t*ROB_BITS+:ROB_BITS] + 1'b1;
       wire [ROB_BITS-1:0] tail = log_tail_reg[t*ROB_BITS+:ROB_BITS];
-      wire [ROB_BITS-1:0] used = tail - log_head_reg[t*ROB_BITS+:ROB_BITS];
       wire [ROB_BITS-1:0] redo_left =
           redo_stop[t*ROB_BITS+:ROB_BITS] - redo_head[t*ROB_BITS+:ROB_BITS];
       wire [ROB_BITS-1:0] walk_ahead = walk_head[t*ROB_BITS+:ROB_BITS] - tail;
       wire walk_done = walk_head[t*ROB_BITS+:ROB_BITS] == walk_end[t*ROB_BITS+:ROB_BITS];
       wire [ROB_BITS:0] redo_steps = redo[t*ROB_BITS+:ROB_BITS];
       wire [ROB_BITS+4:0] redo_room = WIDTH * (redo_steps + 2 - thread_age);
-
-      ren_log_room :
-      assert property (@(posedge clk) rst || log_room_reg[t] == (used <= ROOM_VALUE));
-
-      // A running walk lies between the tail and the furthest removed entry,
-      // and a clear ready term keeps it a group ahead
-      wire [ROB_BITS-1:0] head = log_head_reg[t*ROB_BITS+:ROB_BITS];
-      wire [ROB_BITS-1:0] walk_from = walk_head[t*ROB_BITS+:ROB_BITS] - head;
-      wire [ROB_BITS-1:0] walk_to = walk_end[t*ROB_BITS+:ROB_BITS] - head;
-
-      ren_walk_range :
-      assert property (@(posedge clk)
-          rst || (used <= IN_FLIGHT
-          && (walk_done || (walk_from >= used && walk_to >= walk_from && walk_to <= IN_FLIGHT))));
-
-      ren_walk_clear :
-      assert property (@(posedge clk)
-          rst || !recover_clear_reg[t] || walk_done || walk_ahead >= WIDTH_ID);
 
       // The flushed thread takes no group, and its redo ends at the flush
       ren_recover_tail :
@@ -532,6 +534,64 @@ module pyr_ren_formal_recover_lemmas #(
       assert property (@(posedge clk)
           rst || !active[t] || thread_age != 2 || walk_done
           || walk_head[t*ROB_BITS+:ROB_BITS] == stop);
+    end
+  endgenerate
+
+endmodule
+
+// Log pointer and walk invariants, shared by the map and recovery proofs
+
+module pyr_ren_formal_log_lemmas #(
+    parameter THREADS = 4,
+    parameter AREGS = 32,
+    parameter PREGS = 512,
+    parameter WIDTH = 8,
+    parameter ROB_BITS = 8,
+    parameter CKPTS = 8,
+    parameter WR_LANES = 17,
+    parameter OP_BITS = 8
+) (
+    input wire clk,
+    input wire rst,
+    input wire [THREADS*ROB_BITS-1:0] log_head_reg,
+    input wire [THREADS*ROB_BITS-1:0] log_tail_reg,
+    input wire [THREADS-1:0] log_room_reg,
+    input wire [THREADS-1:0] recover_clear_reg,
+    input wire [THREADS*ROB_BITS-1:0] walk_head,
+    input wire [THREADS*ROB_BITS-1:0] walk_end
+);
+
+  `include "pyr_ren_defs.vh"
+
+  localparam [ROB_BITS-1:0] ROOM_LIMIT = IN_FLIGHT - WIDTH;
+  localparam [ROB_BITS-1:0] WIDTH_ID = WIDTH;
+
+  genvar t;
+  generate
+    for (t = 0; t < THREADS; t = t + 1) begin : g_thread
+      wire [ROB_BITS-1:0] head = log_head_reg[t*ROB_BITS+:ROB_BITS];
+      wire [ROB_BITS-1:0] tail = log_tail_reg[t*ROB_BITS+:ROB_BITS];
+      wire [ROB_BITS-1:0] used = tail - head;
+      wire [ROB_BITS-1:0] walk_from = walk_head[t*ROB_BITS+:ROB_BITS] - head;
+      wire [ROB_BITS-1:0] walk_to = walk_end[t*ROB_BITS+:ROB_BITS] - head;
+      wire [ROB_BITS-1:0] walk_ahead = walk_head[t*ROB_BITS+:ROB_BITS] - tail;
+      wire walk_done = walk_head[t*ROB_BITS+:ROB_BITS] == walk_end[t*ROB_BITS+:ROB_BITS];
+
+      ren_log_used :
+      assert property (@(posedge clk) rst || used <= IN_FLIGHT);
+
+      ren_log_room :
+      assert property (@(posedge clk) rst || log_room_reg[t] == (used <= ROOM_LIMIT));
+
+      // A running walk lies between the tail and the furthest removed entry,
+      // and a clear ready term keeps it a group ahead
+      ren_walk_range :
+      assert property (@(posedge clk)
+          rst || walk_done || (walk_from >= used && walk_to >= walk_from && walk_to <= IN_FLIGHT));
+
+      ren_walk_clear :
+      assert property (@(posedge clk)
+          rst || !recover_clear_reg[t] || walk_done || walk_ahead >= WIDTH_ID);
     end
   endgenerate
 
