@@ -21,6 +21,25 @@ if {$io_reference eq ""} {
   set io_clock [list -clock clk -reference_pin $io_reference]
 }
 
+# Clock uncertainty
+# Setup keeps 50 ps for the jitter of the core clock and the skew between this
+# tree and the trees of the neighbouring blocks, which the reference pin cannot
+# show. Hold keeps 20 ps for that skew alone, because jitter moves both edges
+# of a hold check together.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Port load and input slew
+# Every block port crosses the core on repeated wires. An output drives about
+# 50 um of wire at 0.17 fF/um to the first repeater outside the block, and that
+# repeater's pin, 10 fF in all. An input arrives with the slew of a BUFx4
+# repeater at the end of a segment of about 100 um, 80 ps at the slow corner.
+# Both are set with each port's budget, so a unit run gives them to the
+# ports it shares with the block and none to its ports between units, whose
+# wires lie inside their arrival times.
+set port_load 10
+set port_slew 80
+
 # Budget a group of ports
 # Delays are given as fractions of the period. A port of the group that the
 # current design lacks is skipped, so a unit run reads the same file.
@@ -36,9 +55,11 @@ proc port_budget {direction fraction_max fraction_min patterns} {
   if {$direction eq "in"} {
     set_input_delay -max $delay_max {*}$::io_clock $ports
     set_input_delay -min $delay_min {*}$::io_clock $ports
+    set_input_transition $::port_slew $ports
   } else {
     set_output_delay -max $delay_max {*}$::io_clock $ports
     set_output_delay -min $delay_min {*}$::io_clock $ports
+    set_load $::port_load $ports
   }
   foreach port $ports {
     set ::block_budget([get_full_name $port]) $direction

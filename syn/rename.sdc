@@ -16,6 +16,25 @@ if {$io_reference eq ""} {
   set io_clock [list -clock clk -reference_pin $io_reference]
 }
 
+# Clock uncertainty
+# Setup keeps 50 ps for the jitter of the core clock and the skew between this
+# tree and the trees of the neighbouring blocks, which the reference pin cannot
+# show. Hold keeps 20 ps for that skew alone, because jitter moves both edges
+# of a hold check together.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# Port load and input slew
+# Every block port crosses the core on repeated wires. An output drives about
+# 50 um of wire at 0.17 fF/um to the first repeater outside the block, and that
+# repeater's pin, 10 fF in all. An input arrives with the slew of a BUFx4
+# repeater at the end of a segment of about 100 um, 80 ps at the slow corner.
+# Both are set with each port's budget, so a unit run gives them to the
+# ports it shares with the block and none to its ports between units, whose
+# wires lie inside their arrival times.
+set port_load 10
+set port_slew 80
+
 # Budget a group of ports
 # Delays are given as fractions of the period. A port of the group that the
 # current design lacks is skipped, so a unit run reads the same file.
@@ -31,9 +50,11 @@ proc port_budget {direction fraction_max fraction_min patterns} {
   if {$direction eq "in"} {
     set_input_delay -max $delay_max {*}$::io_clock $ports
     set_input_delay -min $delay_min {*}$::io_clock $ports
+    set_input_transition $::port_slew $ports
   } else {
     set_output_delay -max $delay_max {*}$::io_clock $ports
     set_output_delay -min $delay_min {*}$::io_clock $ports
+    set_load $::port_load $ports
   }
   foreach port $ports {
     set ::block_budget([get_full_name $port]) $direction
@@ -58,13 +79,12 @@ port_budget in 0.30 0.02 {s_ren_dest_valid s_ren_dest_areg}
 port_budget in 0.30 0.02 {s_cmt_valid s_cmt_thread s_cmt_rob}
 port_budget in 0.30 0.02 {s_flush_valid s_flush_thread s_flush_rob}
 
-# Written lanes from the register file
-# The lanes are the register file's write lanes, and they keep the arrival
-# times that its own units are held to in syn/unit.sdc. Each tag leaves a lane
-# register in pyr_byp through at most two gates, but each valid is this
-# cycle's result through the flush gate, so it arrives late.
-port_budget in 0.20 0.02 {s_wr_tag}
-port_budget in 0.65 0.02 {s_wr_valid}
+# Written lanes from the ROB
+# The ROB drives one lane for each completion lane of the register file, which
+# leaves a lane register in pyr_byp. It reads the destination tag and its valid
+# bit by thread and ROB id, and the read and the two crossings of the core
+# bring both to the engine at 0.60 of the period.
+port_budget in 0.60 0.02 {s_wr_valid s_wr_tag}
 
 # Consumer ready
 # m_disp_ready is the register file's registered s_disp_ready after its reset
