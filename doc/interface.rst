@@ -268,7 +268,7 @@ Ports
    * - ``s_flush_thread``, ``s_flush_rob``
      - in
      - H, R
-     - the thread and the oldest ROB id that stays
+     - the thread and the youngest ROB id that stays
    * - ``m_cmpl_valid``
      - out
      - 2W+1
@@ -387,7 +387,8 @@ The renamer must keep these rules, which the block relies on:
 * A tag is not given to a new destination while an earlier writer of it is
   still in the block, except after that writer is removed by a flush.
 * ROB ids of one thread in the block are distinct, and a thread never has more
-  micro-ops in flight than its ROB id space without the wrap bit can number.
+  than 2^(R-1) - 1 micro-ops between dispatch and their commit in the ROB, so
+  a flush naming its last committed micro-op removes them all.
 * A source ready bit may be set from the cycle in which the producer's
   completion is reported.
 
