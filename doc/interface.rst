@@ -366,12 +366,15 @@ A register's bank is the low ``$clog2(BANKS)`` bits of its tag.
 Dispatch
 --------
 
-Dispatch is ready-before-valid. The block drives ``s_disp_ready[t]`` high only
-when the queue has W free entries and thread t holds at most
-``IQ_THREAD_CAP - W`` entries. A slot may be valid only for a thread whose
-ready bit is high in that cycle, and every valid slot is then taken. Slots may
-carry different threads. Slot order is age order. A lower slot is older than
-a higher one, and a group is younger than every earlier group.
+Dispatch is ready-before-valid. From the second cycle after ``rst`` falls,
+``s_disp_ready[t]`` is high in cycle n + 1 exactly when, at the end of cycle n,
+the queue has at least W free entries and thread t holds at most
+``IQ_THREAD_CAP - W``. Entries that a flush frees in cycle n still count as
+held then, so after a flush the bit can rise one cycle late. A slot may be
+valid only for a thread whose ready bit is high in that cycle, and every valid
+slot is then taken. Slots may carry different threads. Slot order is age
+order. A lower slot is older than a higher one, and a group is younger than
+every earlier group.
 
 A source is ready at dispatch when the renamer says so, when its value has
 been written or is sure to be written, or when its producer has already woken
