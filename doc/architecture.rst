@@ -362,11 +362,11 @@ Flushes at dispatch
 ``pyr_iq`` compares every dispatch slot with the flush of its cycle and keeps
 ``disp_write`` low for a slot it removes. The removed slot keeps its place in
 the free-entry ranking, so the entries of the other slots do not wait for the
-compare. Port binding in ``pyr_sched_bind`` does not look at the flush. A
-removed slot still counts in the rank of the higher slots of its class, so
-those slots can be bound as if it were dispatched. The binding rule of
-:doc:`interface`, section Issue and results, allows this reading, and it
-keeps the flush compare off ``disp_port``.
+compare. Port binding in ``pyr_sched_bind`` does not look at the flush, which
+keeps the flush compare off ``disp_port``. A removed slot still counts in the
+rank of the higher slots of its class, and the port counts drop the entries
+that the flush removes only at the end of its cycle. This is the binding rule
+of :doc:`interface`, section Issue and results.
 
 Flushes in arbitration
 ----------------------

@@ -192,7 +192,8 @@ gives the fix now in the design.
    * - Per-port queued counts drift when a micro-op is both selected and
        flushed, and binding stops using a port.
      - throughput
-     - Flushed entries are credited to the port counts in the flush cycle.
+     - Flushed entries are credited to the port counts at the end of the
+       flush cycle, so the next group is bound without them.
      - ``flush_port_counts`` (default, t1b4)
    * - A load selected in the flush cycle holds a speculation slot that is
        never freed.

@@ -400,10 +400,11 @@ Issue and results
 
 Each micro-op is bound at dispatch to the issue port of its class that has the
 fewest queued micro-ops, counting the lower slots of its own group, with the
-lowest port index winning a tie. A queued micro-op is one whose queue entry is
-allocated, which lasts from dispatch to the end of its read stage without a
-kill. A micro-op appears on its issue port exactly
-once, unless a flush removes it first. Its operands are the values its source
+lowest port index winning a tie. The count includes the queue entries and
+lower slots that the flush of the same cycle removes. A queued micro-op is one
+whose queue entry is allocated, which lasts from dispatch to the end of its
+read stage without a kill. A micro-op appears on its issue port exactly once,
+unless a flush removes it first. Its operands are the values its source
 tags hold once their producers have written them. Both operands of a micro-op
 that names one tag twice carry that tag's value.
 

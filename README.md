@@ -69,8 +69,9 @@ another commit.
 - Per-cycle event counts (`perf_*`) sized for their worst case, 2W for
   `perf_kill_miss`.
 - Per-thread flush by ROB age. It takes effect in its own cycle everywhere
-  except select, and a micro-op selected in the flush cycle is dropped in
-  arbitration in the next cycle.
+  except select, the dispatch port binding and the dispatch ready, and a
+  micro-op selected in the flush cycle is dropped in arbitration in the next
+  cycle.
 - A fill of a load without a destination (`s_fill_dest_valid` low) is neither
   broadcast nor written and only completes.
 - Progress guard with a bound derived term by term in the interface
@@ -651,11 +652,11 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   800,000 cells. Of the units, `pyr_bank_ram`, `pyr_arb_fill` and `pyr_repair`
   have been laid out at default size with the present constraints, and
   `pyr_arb` has not.
-- The dispatch port binding counts a slot that is flushed in its dispatch
-  cycle when it binds the slots above it, so in a flush cycle a surviving slot
-  can be bound to another port than it would be without the flushed slot. The
-  interface leaves the binding open, the scheduler unit testbench notes each
-  such binding, and `pyr_iq` drops the flushed slot.
+- In a flush cycle the dispatch port binding still counts the lower slots and
+  queue entries that the flush removes, so a surviving slot can be bound to a
+  busier port than it needs. The binding does not wait for the flush compare,
+  to keep that compare off `disp_port`. The scheduler unit testbench reports
+  how many bindings a removed slot changed.
 - The budget of `rd_spec_next` (0.70 of the period) is set by the second beat
   of a two-beat read, which only builds with one read port per bank have. The
   unit runs and layouts are of the default build, with four read ports, so
