@@ -508,11 +508,17 @@ but the tests depend on it.
      - more operands of one group in a bank than it has read ports
      - the first ``READ_PORTS`` operands in age order of their micro-ops, the
        first source before the second, get the ports, and each micro-op with
-       an operand left over is killed and selected again later
+       an operand left over is killed and selected again later. With
+       ``READ_PORTS`` 1, the second source of a two-beat read takes its bank's
+       port in the next cycle, ahead of the group selected then. Of two
+       two-beat reads of one group whose second sources are read from one
+       bank, the younger is killed for a read conflict.
    * - bank read port
      - operands served by the bypass (with ``BYPASS_SKIP``) or naming a tag
        already counted (with ``READ_SHARE``)
-     - no port is taken, but a micro-op naming one tag twice always takes one
+     - no port is taken. The two operands of a micro-op that names one tag
+       twice need at most one read between them, even without
+       ``READ_SHARE``.
    * - bank write port
      - a write slot already claimed and the group's writes to the same bank
        and cycle
@@ -520,7 +526,9 @@ but the tests depend on it.
        the same bank's slot one cycle later if one is left there after the
        earlier claims, after every micro-op of the group that writes that bank
        in that cycle without a hold (older or younger), and after the older
-       losers held before it. Otherwise it is killed.
+       losers held before it. Otherwise it is killed. A micro-op killed for a
+       read conflict still ranks in its own group, and a claim it wins counts
+       against the group selected in the next cycle and no later one.
    * - bank write port
      - a fill
      - claims a cycle no micro-op can claim yet, so it always gets a slot
