@@ -302,7 +302,7 @@ Ports
    * - ``perf_guard``
      - out
      - 1
-     - the progress guard holds select
+     - a progress guard was active, from its start until it drops
 
 Every ``perf_`` output counts the events of the previous cycle, and each is
 wide enough for the largest count one cycle can give, so none saturates. A
@@ -311,6 +311,10 @@ first of read, write, group and miss that applies. Kills are counted in the
 cycle they are applied, which is the read cycle of a conflicting micro-op, the
 arbitration cycle of a following group, and either cycle for a micro-op that
 carries a missed load's bit. The counts appear on the outputs one cycle later.
+No kill is counted for a micro-op that the flush of the same or an earlier
+cycle removes. A read or write conflict still kills the following group when
+a flush removes the conflicting micro-op in its read cycle, and those kills are
+counted.
 
 Timing
 ------
