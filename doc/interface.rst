@@ -446,12 +446,15 @@ offer a fill for that load.
 
 A fill is taken in a cycle where ``s_fill_valid`` and ``s_fill_ready`` are both
 high. The block takes at most one fill per cycle and keeps up to two, oldest
-first. The oldest held fill claims a write slot in the cycle after it is taken
-or after the fill ahead of it claimed, unless the progress guard is draining
-the pipeline, and is written ``4 + LAT_MAX + TB`` cycles after its claim, where
-``LAT_MAX`` is the largest class latency and TB is 1 when ``READ_PORTS`` is 1
-and 0 otherwise. Its tag is broadcast to waiting micro-ops four cycles before
-the write, and the fill completes in the cycle after the write.
+first. From the second cycle after ``rst`` falls, ``s_fill_ready`` is low
+exactly in a cycle that follows one ending with two fills held (taken, and
+neither claimed nor removed). The oldest held fill claims a write slot in the
+cycle after it is taken or after the fill ahead of it claimed, unless the
+progress guard is draining the pipeline, and is written ``4 + LAT_MAX + TB``
+cycles after its claim, where ``LAT_MAX`` is the largest class latency and TB
+is 1 when ``READ_PORTS`` is 1 and 0 otherwise. Its tag is broadcast to
+waiting micro-ops four cycles before the write, and the fill completes in the
+cycle after the write.
 
 A load without a destination that misses still gets a fill, presented with
 ``s_fill_dest_valid`` low. Its tag and value are ignored. The fill is held and
@@ -485,8 +488,9 @@ Completion
 
 A micro-op completes once, in the cycle after its value is written, or in the
 cycle after its result cycle when it has no destination. Lane p reports a
-write from result port p, lane W+p a write that waited one cycle in the hold
-register of port p, and lane 2W a fill. Several lanes can report in one cycle.
+write from result port p and the result of a micro-op without a destination
+on that port, lane W+p a write that waited one cycle in the hold register of
+port p, and lane 2W a fill. Several lanes can report in one cycle.
 A completion is reported for a write made in the cycle before a flush even if
 that flush names the micro-op.
 
