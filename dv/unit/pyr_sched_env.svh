@@ -364,7 +364,6 @@ class sched_env;
         if (!removed || v[1]) ports[v] = bind_variant(u.cls, v[0], counts[v]);
       end
       if (removed) continue;
-      u.port = ports[0];
       check_binding(u, in.bound[p], ports, at);
       u.two_beat = TWO_BEAT != 0 && u.src_valid[0] && u.src_valid[1]
           && u.src_tag[0] != u.src_tag[1] && (u.src_tag[0] % BANKS) == (u.src_tag[1] % BANKS);
@@ -389,20 +388,22 @@ class sched_env;
 
   // Compare the port the design bound a micro-op to
   //
-  // ports holds the binding by the rule, with removed lower slots counted,
-  // with the entries of the last cycle's flush counted, and with both. The
-  // first reading is left open by the specification and is only reported.
-  // The second counts entries that are no longer queued, so it is tallied
-  // and fails the test at the end, while the run goes on with the design's
-  // choice.
+  // ports holds the binding by the rule, which counts the lower slots that the
+  // flush of the cycle removes (ports[2]), and three other readings: without
+  // those slots (0), and with the entries of the last cycle's flush counted as
+  // well (1 and 3). A late reading counts entries that are no longer queued,
+  // so it is tallied and fails the test at the end, while the run goes on with
+  // the design's choice.
   function void check_binding(sched_uop u, int port, int ports[4], int at);
-    if (port == ports[0]) return;
+    u.port = port;
     if (port == ports[2]) begin
-      if (removed_slot_bindings == 0) begin
-        $display("cycle %0d: %s bound to port %0d, counting a lower slot the flush removed", at,
-                 u.describe(), port);
+      if (ports[0] != ports[2]) begin
+        if (removed_slot_bindings == 0) begin
+          $display("cycle %0d: %s bound to port %0d, counting a lower slot the flush removed", at,
+                   u.describe(), port);
+        end
+        removed_slot_bindings++;
       end
-      removed_slot_bindings++;
     end else if (port == ports[1] || port == ports[3]) begin
       if (late_bindings == 0) begin
         $display("cycle %0d: %s bound to port %0d, counting entries of the last cycle's flush", at,
@@ -410,9 +411,8 @@ class sched_env;
       end
       late_bindings++;
     end else begin
-      error($sformatf("%s bound to port %0d, expected %0d", u.describe(), port, ports[0]));
+      error($sformatf("%s bound to port %0d, expected %0d", u.describe(), port, ports[2]));
     end
-    u.port = port;
   endfunction
 
   // Compare the payload and speculation bits of a selected micro-op

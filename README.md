@@ -16,9 +16,10 @@ class-based SystemVerilog for Verilator 5.052.
 
 Release 1.0 of this block passed `make pnr` at commit 81dcbb0 and CI at
 commit f595050. Since then, timing work has changed the RTL of `pyr_arb`,
-`pyr_repair`, `pyr_flush` and the dispatch port binding of `pyr_sched`, with
-every behaviour at the ports kept, and two new signals between units got
-their budgets in `syn/unit.sdc`.
+`pyr_repair`, `pyr_flush` and the dispatch port binding of `pyr_sched`, and
+two new signals between units got their budgets in `syn/unit.sdc`. The ports
+behave as in the release except in a flush cycle, where the port binding now
+counts the dispatch slots that the flush removes.
 The present RTL passes CI (Continuous integration below), but the reduced
 layout of `make pnr` has not been run on it, so it is not a release. The
 figures under Measured results are from the release runs unless they name
