@@ -68,7 +68,7 @@ An illegal combination stops elaboration, lint and synthesis.
 
 To drive the register file block, set ``THREADS``, ``PREGS``, ``ROB_BITS`` and
 ``OP_BITS`` to its values, ``WIDTH`` to its ``ISSUE_WIDTH`` and ``WR_LANES`` to
-2 x ``ISSUE_WIDTH`` + 1, one lane for each of its write lanes.
+2 x ``ISSUE_WIDTH`` + 1, the number of its completion lanes (see Ready bits).
 
 In the tables below, W is ``WIDTH``, T is ``THREADS``, A is
 ``$clog2(AREGS)``, G is ``$clog2(PREGS)``, R is ``ROB_BITS``, O is
@@ -203,8 +203,8 @@ Ports
    * - ``s_wr_valid``
      - in
      - L
-     - the value of the lane's tag is written into the register file in this
-       cycle
+     - the lane's tag has been written into the register file, in this cycle
+       or an earlier one
    * - ``s_wr_tag``
      - in
      - L*G
@@ -364,15 +364,19 @@ A source ready bit shown in cycle d is high exactly when the source is valid,
 its producer is not in an earlier slot of the same group, and its tag was on a
 written lane (``s_wr_valid`` high) in some cycle c with p < c < d, where p is
 the cycle in which the tag was last taken from the free list. For a tag of the
-reset map, p is the last cycle of reset. A write in cycle c is therefore shown
-in cycle c + 1, the first cycle the rule allows, whether the group was then in
-its source-ready stage or held in the output queue, and no later.
+reset map, p is the last cycle of reset. A tag on a lane in cycle c is
+therefore shown ready in cycle c + 1, the first cycle the rule allows, whether
+the group was then in its source-ready stage or held in the output queue, and
+no later.
 
-This agrees with the register file block's dispatch rule, by which a source
-ready bit may be set from the cycle in which the producer's completion is
-reported. That block reports a completion in the cycle after the write, which
-is the cycle c + 1 above when the written lanes are its write lanes. It also
-keeps its own record of every tag, so a ready bit left low there costs no
+With the register file block, the lanes are driven by your ROB from that
+block's completion lanes, one lane for each. For a completed micro-op with a
+destination, the ROB puts the destination tag it holds for that micro-op on
+the matching lane in the cycle of the completion. A micro-op without a
+destination drives no lane. The lane then comes one cycle after the write, and
+the ready bit is shown in the cycle after the completion. The register file
+block's dispatch rule allows a ready bit from the cycle of the completion on,
+and that block keeps its own record of every tag, so a late ready bit costs no
 correctness.
 
 Commit
