@@ -244,7 +244,8 @@ Ports
    * - ``perf_renamed``
      - out
      - ``$clog2(W+1)``
-     - micro-ops renamed
+     - micro-ops renamed, not counting a group dropped by the flush of its
+       cycle
    * - ``perf_stall_free``
      - out
      - T
@@ -257,6 +258,7 @@ Ports
      - out
      - T
      - the thread's ready bit was low because it was recovering from a flush
+       or its release walk was fewer than W entries ahead of its next ROB id
    * - ``perf_stall_down``
      - out
      - T
