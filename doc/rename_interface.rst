@@ -416,11 +416,14 @@ In the flush cycle F:
 Recovery puts t's map back to its state just after r, from the newest
 checkpoint of t whose group starts at or before r + 1, or from the committed
 map when none does, and then redoes the log entries from that point up to r,
-W a cycle. A checkpoint is released once its thread has committed the first
-micro-op of its group, because the committed map is then a later point. Let k be the number of those entries divided by W and rounded up
+W a cycle. Let k be the number of those entries divided by W and rounded up
 (0 when the restore point is just after r). The release walk returns the new
 tags of the removed micro-ops to the free list, W entries a cycle from
 cycle F + 2.
+
+A checkpoint is released in the cycle after its thread commits the first
+micro-op of its group. A flush from that cycle on restores from a later point
+than the checkpoint, and a group renamed from the next cycle can take it.
 
 Bound. Unless the free list, the log room or the output queue holds it low,
 ``s_ren_ready[t]`` is high again no later than cycle F + 2 + max(k, 1). A flush
@@ -429,15 +432,17 @@ before it, has k at most 1, so t can have a group taken in cycle F + 3.
 
 A second flush of t during its recovery starts a new recovery from its own
 cycle. It may name an older or a younger micro-op than the first, and the bound
-applies from the second flush. Every removed micro-op's tag returns to the free
-list exactly once, whatever the flushes.
+applies from the second flush. After a second flush during a release walk, the
+cycles in which the entries left in the first walk and the newly removed
+entries are released are not specified. Every removed micro-op's tag returns to
+the free list exactly once, whatever the flushes.
 
 The walks of all threads share 2W release lanes. The engine gives W lanes in
 every cycle to each walk that is fewer than W entries ahead of its thread's
-next ROB id, which is never more than two walks, and the remaining lanes to
-the other walks. A walk that waits for lanes holds its tags, so it never loses
-one, and it keeps its thread's ready bit low only while it is fewer than W
-entries ahead.
+next ROB id at the start of the cycle, which is never more than two walks, and
+the remaining lanes to the other walks. A walk that waits for lanes holds its
+tags, so it never loses one, and it keeps its thread's ready bit low only while
+it is fewer than W entries ahead.
 
 Tag conservation
 ----------------
