@@ -67,8 +67,8 @@ unless a build is named.
        and fill writes), so nine written lanes drop writes.
      - ready bit never set
      - The default build has 17 written lanes.
-     - ``integration`` on ``int_default``, whose written lanes are the 17
-       write lanes of the register file
+     - ``integration`` on ``int_default``, which takes its 17 written lanes
+       from the register file's internal write lanes
    * - A flush in cycle F names a micro-op whose group is still in the output
        queue. Every group of the thread inside the engine is dropped in F, so
        the named micro-op and the older ones of its group are never shown,
