@@ -120,9 +120,10 @@ figures below name the make target and commit that measured them.
 - A registered rename ready bit per thread that counts log room, free tags,
   recovery and room in a three-group output queue, so a taken group is never
   lost when the consumer stops.
-- Source ready bits that follow the written-tag lanes from the cycle after a
-  write, in the source-ready stage and in the output queue alike, as the
-  register file block's dispatch rule allows.
+- Source ready bits that follow the written-tag lanes from the next cycle, in
+  the source-ready stage and in the output queue alike. With the lanes driven
+  by the ROB from the register file block's completions, the bits keep that
+  block's dispatch rule.
 - Per-thread checkpoints of the map, taken for groups that ask for one,
   released in order as commit passes them and at a flush.
 - Per-thread flush by ROB id with restore from a checkpoint or the committed
@@ -518,10 +519,11 @@ which its default build drives the register file block's default build for
 20,000 cycles: `integration` on two seeds, and `integration_reset`, which
 resets both blocks twice in mid-traffic and offers a flush, results and a
 fill in the first cycle after each reset. In these tests the engine's
-written-tag lanes are the register file's 17 write lanes, every operand value
-is checked against a value model of program order, both blocks' bound
-checkers run, and every thread wraps its ROB ids and fills its window of 127
-micro-ops several times. `protocol_errors` breaks every rule of the
+written-tag lanes are taken from the register file's 17 internal write lanes,
+which are not ports of `pyr_top`. Every operand value is checked against a
+value model of program order, both blocks' bound checkers run, and every
+thread wraps its ROB ids and fills its window of 127 micro-ops several times.
+`protocol_errors` breaks every rule of the
 interface's protocol-error list on purpose, among them a flush naming a
 micro-op still inside the engine (`flush_unshown`) and a commit of a
 micro-op not yet shown (`cmt_unshown`), and expects exactly those rules to
@@ -756,12 +758,18 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   tags through the tags the engine gives out again and the tag checker, and
   `free_empty_refill` arranges commit and walk releases for one cycle without
   seeing at the ports that they met.
-- The reference model and the directed tests leave the release of a
-  checkpoint open for two cycles after its first micro-op commits, because the
-  interface does not give that cycle, so a late release is not caught.
+- The reference model, the directed tests and the recovery checker accept
+  the release of a checkpoint up to one cycle later than the interface gives,
+  so a release one cycle late is not caught. The model and the checker also
+  let a flush two cycles after the commit of the group's first micro-op
+  restore from that checkpoint.
 - The integrated tests break neither block's rules, and they reset both
   blocks together, because neither interface specifies a reset of one block
   alone.
+- The integrated tests take each written tag in the cycle of its write, a
+  cycle before the completion from which the ROB drives it in the rename
+  interface, so the engine and the register file block have not been run
+  together as that interface connects them.
 - The gate-level directed test of the engine cannot tell the ready-bit rule
   of a source written inside its own group from the rule of written tags,
   because in legal traffic such a tag is never written before it is shown. It
