@@ -68,7 +68,7 @@ An illegal combination stops elaboration, lint and synthesis.
 
 To drive the register file block, set ``THREADS``, ``PREGS``, ``ROB_BITS`` and
 ``OP_BITS`` to its values, ``WIDTH`` to its ``ISSUE_WIDTH`` and ``WR_LANES`` to
-2 x ``ISSUE_WIDTH`` + 1, one lane for each of its write lanes.
+2 x ``ISSUE_WIDTH`` + 1, the number of its completion lanes (see Ready bits).
 
 In the tables below, W is ``WIDTH``, T is ``THREADS``, A is
 ``$clog2(AREGS)``, G is ``$clog2(PREGS)``, R is ``ROB_BITS``, O is
@@ -203,8 +203,8 @@ Ports
    * - ``s_wr_valid``
      - in
      - L
-     - the value of the lane's tag is written into the register file in this
-       cycle
+     - the lane's tag has been written into the register file, in this cycle
+       or an earlier one
    * - ``s_wr_tag``
      - in
      - L*G
@@ -244,7 +244,8 @@ Ports
    * - ``perf_renamed``
      - out
      - ``$clog2(W+1)``
-     - micro-ops renamed
+     - micro-ops renamed, not counting a group dropped by the flush of its
+       cycle
    * - ``perf_stall_free``
      - out
      - T
@@ -257,6 +258,7 @@ Ports
      - out
      - T
      - the thread's ready bit was low because it was recovering from a flush
+       or its release walk was fewer than W entries ahead of its next ROB id
    * - ``perf_stall_down``
      - out
      - T
@@ -364,15 +366,19 @@ A source ready bit shown in cycle d is high exactly when the source is valid,
 its producer is not in an earlier slot of the same group, and its tag was on a
 written lane (``s_wr_valid`` high) in some cycle c with p < c < d, where p is
 the cycle in which the tag was last taken from the free list. For a tag of the
-reset map, p is the last cycle of reset. A write in cycle c is therefore shown
-in cycle c + 1, the first cycle the rule allows, whether the group was then in
-its source-ready stage or held in the output queue, and no later.
+reset map, p is the last cycle of reset. A tag on a lane in cycle c is
+therefore shown ready in cycle c + 1, the first cycle the rule allows, whether
+the group was then in its source-ready stage or held in the output queue, and
+no later.
 
-This agrees with the register file block's dispatch rule, by which a source
-ready bit may be set from the cycle in which the producer's completion is
-reported. That block reports a completion in the cycle after the write, which
-is the cycle c + 1 above when the written lanes are its write lanes. It also
-keeps its own record of every tag, so a ready bit left low there costs no
+With the register file block, the lanes are driven by your ROB from that
+block's completion lanes, one lane for each. For a completed micro-op with a
+destination, the ROB puts the destination tag it holds for that micro-op on
+the matching lane in the cycle of the completion. A micro-op without a
+destination drives no lane. The lane then comes one cycle after the write, and
+the ready bit is shown in the cycle after the completion. The register file
+block's dispatch rule allows a ready bit from the cycle of the completion on,
+and that block keeps its own record of every tag, so a late ready bit costs no
 correctness.
 
 Commit
@@ -410,11 +416,14 @@ In the flush cycle F:
 Recovery puts t's map back to its state just after r, from the newest
 checkpoint of t whose group starts at or before r + 1, or from the committed
 map when none does, and then redoes the log entries from that point up to r,
-W a cycle. A checkpoint is released once its thread has committed the first
-micro-op of its group, because the committed map is then a later point. Let k be the number of those entries divided by W and rounded up
+W a cycle. Let k be the number of those entries divided by W and rounded up
 (0 when the restore point is just after r). The release walk returns the new
 tags of the removed micro-ops to the free list, W entries a cycle from
 cycle F + 2.
+
+A checkpoint is released in the cycle after its thread commits the first
+micro-op of its group. A flush from that cycle on restores from a later point
+than the checkpoint, and a group renamed from the next cycle can take it.
 
 Bound. Unless the free list, the log room or the output queue holds it low,
 ``s_ren_ready[t]`` is high again no later than cycle F + 2 + max(k, 1). A flush
@@ -423,15 +432,17 @@ before it, has k at most 1, so t can have a group taken in cycle F + 3.
 
 A second flush of t during its recovery starts a new recovery from its own
 cycle. It may name an older or a younger micro-op than the first, and the bound
-applies from the second flush. Every removed micro-op's tag returns to the free
-list exactly once, whatever the flushes.
+applies from the second flush. After a second flush during a release walk, the
+cycles in which the entries left in the first walk and the newly removed
+entries are released are not specified. Every removed micro-op's tag returns to
+the free list exactly once, whatever the flushes.
 
 The walks of all threads share 2W release lanes. The engine gives W lanes in
 every cycle to each walk that is fewer than W entries ahead of its thread's
-next ROB id, which is never more than two walks, and the remaining lanes to
-the other walks. A walk that waits for lanes holds its tags, so it never loses
-one, and it keeps its thread's ready bit low only while it is fewer than W
-entries ahead.
+next ROB id at the start of the cycle, which is never more than two walks, and
+the remaining lanes to the other walks. A walk that waits for lanes holds its
+tags, so it never loses one, and it keeps its thread's ready bit low only while
+it is fewer than W entries ahead.
 
 Tag conservation
 ----------------
