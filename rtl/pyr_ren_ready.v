@@ -36,9 +36,9 @@ module pyr_ren_ready #(
   genvar slot;
 
   // Decode the written lanes
-  // Each lane's tag is decoded on its own and its valid is applied last,
-  // because the valids arrive late from the register file's flush gate. They
-  // need no reset gate, because the table, the stage and the queue all reset.
+  // The lanes arrive late from the ROB, so each tag is decoded on its own and
+  // its valid is applied last. They need no reset gate, because the table, the
+  // stage and the queue all reset.
   reg [PREGS-1:0] written;
   integer write_lane;
 

@@ -69,9 +69,9 @@ crossing 0.60 {ren_keep}
 
 # Ready table reads
 # pyr_ren_ready reads the table at each registered stage source tag through a
-# select of PREGS to 1. The compare with this cycle's lanes and the AND-OR
-# with their valids, which arrive at 0.65, are placed in pyr_ren_out next to
-# the stage and queue registers, so no lane crosses between the two units.
+# select of PREGS to 1. The compare with this cycle's lanes, which arrive at
+# 0.60, and the AND-OR with their valids are placed in pyr_ren_out next to the
+# stage and queue registers, so no lane crosses between the two units.
 crossing 0.50 {stage_src0_table stage_src1_table}
 
 # Ready terms

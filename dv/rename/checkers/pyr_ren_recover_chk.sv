@@ -102,8 +102,9 @@ module pyr_ren_recover_chk #(
   endfunction
 
   // A checkpoint is held until the cycle after its first micro-op commits or
-  // is removed. The release cycle is not specified, so it is open for two
-  // cycles after a commit and one after a flush: 1 held, 0 free, -1 open.
+  // is removed. The check accepts a release one cycle later than that, so it
+  // is open for two cycles after a commit and one after a flush: 1 held, 0
+  // free, -1 open.
   function automatic int ckpt_state(input ckpt_t c, input int now);
     if (c.grant == 0) return 0;
     if (c.committed >= 0 && c.committed < now) return (c.committed + 3 <= now) ? 0 : -1;

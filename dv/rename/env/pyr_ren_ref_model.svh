@@ -636,7 +636,7 @@ class pyr_ren_ref_model;
   endfunction
 
   // Whether a group's checkpoint is held in a cycle: 1 held, 0 released,
-  // -1 open, because the release cycle after a commit or flush is not given
+  // -1 open, because the model accepts a release one cycle late
   function int ckpt_state(pyr_ren_group g, int now);
     pyr_ren_uop first = g.uops[0];
     if (first.committed && first.commit_cycle < now) return (first.commit_cycle + 3 <= now) ? 0 : -1;

@@ -200,7 +200,7 @@ class pyr_ren_test_directed extends pyr_ren_test_base;
   endtask
 
   // Whether a group's checkpoint is held at a cycle: 1 held, 0 released, -1
-  // open, because the interface leaves the release cycle unspecified
+  // open, because the test accepts a release one cycle late
   local function int ckpt_held(pyr_ren_group g, int cycle);
     pyr_ren_uop first = g.uops[0];
     if (first.committed && first.commit_cycle < cycle)
