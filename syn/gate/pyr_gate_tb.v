@@ -28,7 +28,7 @@ module pyr_gate_tb;
   localparam IDLE_CYCLES = 40;
   localparam TIMEOUT = 600;
   localparam UOPS = 13;
-  localparam ROB_WINDOW = 1 << (ROB_BITS - 1);
+  localparam IN_FLIGHT = (1 << (ROB_BITS - 1)) - 1;
   localparam SLOTS = 16;
 
   // Count the load ports
@@ -514,11 +514,13 @@ module pyr_gate_tb;
       end
 
       // Dispatch the next micro-op in slot 0
-      // A thread never has more micro-ops in flight than its ROB ids without
-      // the wrap bit can number, which holds back thread 0 at ROB_BITS 3.
+      // A thread keeps at most 2^(ROB_BITS-1) - 1 micro-ops in flight, which
+      // holds back thread 0 at ROB_BITS 3. The micro-ops of a thread that the
+      // flush keeps form one dependence chain, so they complete in program
+      // order and a completed micro-op is counted as committed.
       if (next_uop < UOPS && (!uop_after_flush[next_uop] || flush_done)
           && s_disp_ready[uop_thread[next_uop]]
-          && in_flight(uop_thread[next_uop]) < ROB_WINDOW) begin
+          && in_flight(uop_thread[next_uop]) < IN_FLIGHT) begin
         i = next_uop;
         s_disp_valid[0] = 1;
         s_disp_thread[0+:THREAD_BITS] = uop_thread[i];
