@@ -85,6 +85,34 @@ module pyr_sched_bind #(
     end
   endfunction
 
+  // Count the ports of a class
+  function integer class_ports;
+    input integer kind;
+    integer p;
+    begin
+      class_ports = 0;
+      for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin
+        if (PORT_CLASSES[p*MASK_BITS+kind]) begin
+          class_ports = class_ports + 1;
+        end
+      end
+    end
+  endfunction
+
+  // Find the lowest port of a class, zero when it has none
+  function [PORT_BITS-1:0] first_port;
+    input integer kind;
+    integer p;
+    begin
+      first_port = {PORT_BITS{1'b0}};
+      for (p = ISSUE_WIDTH - 1; p >= 0; p = p - 1) begin
+        if (PORT_CLASSES[p*MASK_BITS+kind]) begin
+          first_port = p[PORT_BITS-1:0];
+        end
+      end
+    end
+  endfunction
+
   // Mark two-beat reads
   genvar k;
   genvar p;
@@ -207,11 +235,12 @@ module pyr_sched_bind #(
         end
       end
 
-      // Rank each slot among the valid lower slots of its class and take its pick
+      // Rank each slot among the valid lower slots of every class
       //
       // The rank also counts lower slots that this cycle's flush removes, to
-      // keep the flush compare off the binding. The pick codes are taken
-      // last, because they depend on the port counts.
+      // keep the flush compare off the binding. Each slot takes the port of
+      // every class and selects by its own class last, because its class bits
+      // arrive late with a slow edge and must drive only that select.
       reg [ISSUE_WIDTH*CLASSES-1:0] slot_kind;
       integer slot;
       integer kind;
@@ -225,40 +254,47 @@ module pyr_sched_bind #(
       end
 
       for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_slot
-        wire [CLASS_BITS-1:0] slot_class = s_disp_class[k*CLASS_BITS+:CLASS_BITS];
+        wire [CLASSES*PORT_BITS-1:0] class_port;
+
+        for (c = 0; c < CLASSES; c = c + 1) begin : g_class
+          localparam PORTS = class_ports(c);
+
+          if (PORTS < 2) begin : g_fixed
+            // A class with one port or none needs no rank
+            assign class_port[c*PORT_BITS+:PORT_BITS] = first_port(c);
+          end else begin : g_ranked
+            // Count the valid lower slots of this class
+            reg [ISSUE_WIDTH-1:0] lower;
+            integer other;
+
+            always @(*) begin
+              for (other = 0; other < ISSUE_WIDTH; other = other + 1) begin
+                lower[other] = (other < k) && s_disp_valid[other] && slot_kind[other*CLASSES+c];
+              end
+            end
+
+            wire [ISSUE_WIDTH-1:0] rank = count_onehot(lower);
+
+            // Take the pick of that rank
+            for (j = 0; j < PORT_BITS; j = j + 1) begin : g_port_bit
+              wire [ISSUE_WIDTH-1:0] column;
+
+              for (v = 0; v < ISSUE_WIDTH; v = v + 1) begin : g_rank
+                assign column[v] = pick_code[(c*ISSUE_WIDTH+v)*PORT_BITS+j];
+              end
+
+              assign class_port[c*PORT_BITS+j] = |(rank & column);
+            end
+          end
+        end
+
+        // Select the port of the slot's own class
         wire [CLASSES-1:0] own_kind = slot_kind[k*CLASSES+:CLASSES];
 
-        // Take the pick codes of this slot's class
-        wire [ISSUE_WIDTH*PORT_BITS-1:0] class_code =
-            ({ISSUE_WIDTH * PORT_BITS{slot_class == CLASS_ALU}}
-                & pick_code[CLASS_ALU*ISSUE_WIDTH*PORT_BITS+:ISSUE_WIDTH*PORT_BITS])
-            | ({ISSUE_WIDTH * PORT_BITS{slot_class == CLASS_MUL}}
-                & pick_code[CLASS_MUL*ISSUE_WIDTH*PORT_BITS+:ISSUE_WIDTH*PORT_BITS])
-            | ({ISSUE_WIDTH * PORT_BITS{slot_class == CLASS_LOAD}}
-                & pick_code[CLASS_LOAD*ISSUE_WIDTH*PORT_BITS+:ISSUE_WIDTH*PORT_BITS]);
-
-        // Count the valid lower slots of the same class
-        reg [ISSUE_WIDTH-1:0] lower;
-        integer other;
-
-        always @(*) begin
-          for (other = 0; other < ISSUE_WIDTH; other = other + 1) begin
-            lower[other] = (other < k) && s_disp_valid[other]
-                && |(slot_kind[other*CLASSES+:CLASSES] & own_kind);
-          end
-        end
-
-        wire [ISSUE_WIDTH-1:0] rank = count_onehot(lower);
-
-        for (j = 0; j < PORT_BITS; j = j + 1) begin : g_port_bit
-          wire [ISSUE_WIDTH-1:0] column;
-
-          for (c = 0; c < ISSUE_WIDTH; c = c + 1) begin : g_rank
-            assign column[c] = class_code[c*PORT_BITS+j];
-          end
-
-          assign disp_port[k*PORT_BITS+j] = |(rank & column);
-        end
+        assign disp_port[k*PORT_BITS+:PORT_BITS] =
+            ({PORT_BITS{own_kind[CLASS_ALU]}} & class_port[CLASS_ALU*PORT_BITS+:PORT_BITS])
+            | ({PORT_BITS{own_kind[CLASS_MUL]}} & class_port[CLASS_MUL*PORT_BITS+:PORT_BITS])
+            | ({PORT_BITS{own_kind[CLASS_LOAD]}} & class_port[CLASS_LOAD*PORT_BITS+:PORT_BITS]);
       end
     end else begin : g_bind_chain
       // A port shared by classes links the picks of all slots, so they are
