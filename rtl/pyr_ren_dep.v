@@ -14,15 +14,9 @@ module pyr_ren_dep #(
     input wire [WIDTH-1:0] s_ren_valid,
     input wire [WIDTH-1:0] s_ren_ckpt,
     input wire [WIDTH-1:0] s_ren_src0_valid,
-    // Slot 0 has no producer in the group, so its source registers feed only
-    // the range check, which is left out when AREGS is a power of two.
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_src0_areg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [WIDTH-1:0] s_ren_src1_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_src1_areg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [WIDTH-1:0] s_ren_dest_valid,
     input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_dest_areg,
 
@@ -43,6 +37,8 @@ module pyr_ren_dep #(
 
   `include "pyr_ren_defs.vh"
 
+  localparam PAIRS = WIDTH * (WIDTH - 1) / 2;
+
   // Check register numbers against AREGS
   wire [WIDTH-1:0] src0_in_range;
   wire [WIDTH-1:0] src1_in_range;
@@ -50,7 +46,6 @@ module pyr_ren_dep #(
 
   genvar i;
   genvar j;
-  genvar k;
   generate
     for (i = 0; i < WIDTH; i = i + 1) begin : g_range
       // Skip the compare when every register number is legal, to avoid a
@@ -90,17 +85,121 @@ module pyr_ren_dep #(
   // valid off the register compares.
   wire [WIDTH-1:0] dest_named = s_ren_dest_valid & dest_in_range;
 
-  // Compare each source and destination with the destinations of other slots,
-  // and keep the nearest one below
+  // Search the register numbers and rank the destinations
+  // Both are modules that synthesis keeps (keep_hierarchy), so each is mapped
+  // apart from the slot prefix and from the other. Synthesis sees the period
+  // and not the unit budgets, so it would otherwise slow the prefix, due at
+  // 0.40 of the period, to the depth of the searches, due at 0.45, and the
+  // searches to the depth of the ranks, due at 0.50.
+  wire [PAIRS-1:0] src0_near;
+  wire [PAIRS-1:0] src1_near;
+  wire [PAIRS-1:0] dest_near;
+  wire [WIDTH-1:0] dest_alone;
+
+  pyr_ren_dep_search #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS)
+  ) u_search (
+      .s_ren_valid(s_ren_valid),
+      .s_ren_src0_areg(s_ren_src0_areg),
+      .s_ren_src1_areg(s_ren_src1_areg),
+      .s_ren_dest_areg(s_ren_dest_areg),
+      .dest_named(dest_named),
+      .src0_near(src0_near),
+      .src1_near(src1_near),
+      .dest_near(dest_near),
+      .dest_alone(dest_alone)
+  );
+
+  pyr_ren_dep_rank #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS)
+  ) u_rank (
+      .dest_named(dest_named),
+      .dest_use(dest_use),
+      .dest_rank(dest_rank)
+  );
+
+  // Gate the searches by the slot's own use
   generate
     for (i = 0; i < WIDTH; i = i + 1) begin : g_slot_dep
-      wire [AREG_BITS-1:0] dest_areg = s_ren_dest_areg[i*AREG_BITS+:AREG_BITS];
-
       for (j = i; j < WIDTH; j = j + 1) begin : g_not_below
         assign src0_prod[i*WIDTH+j] = 1'b0;
         assign src1_prod[i*WIDTH+j] = 1'b0;
         assign dest_prev[i*WIDTH+j] = 1'b0;
       end
+
+      for (j = 0; j < i; j = j + 1) begin : g_below
+        localparam PAIR = i * (i - 1) / 2 + j;
+
+        assign src0_prod[i*WIDTH+j] = src0_use[i] & src0_near[PAIR];
+        assign src1_prod[i*WIDTH+j] = src1_use[i] & src1_near[PAIR];
+        assign dest_prev[i*WIDTH+j] = dest_use[i] & dest_near[PAIR];
+      end
+
+      assign dest_last[i] = dest_use[i] & dest_alone[i];
+    end
+  endgenerate
+
+endmodule
+
+// Register searches of a rename group
+
+// The search and rank modules serve pyr_ren_dep alone and are kept in its
+// file.
+/* verilator lint_off DECLFILENAME */
+(* keep_hierarchy *)
+module pyr_ren_dep_search #(
+    parameter THREADS = 4,
+    parameter AREGS = 32,
+    parameter PREGS = 512,
+    parameter WIDTH = 8,
+    parameter ROB_BITS = 8,
+    parameter CKPTS = 8,
+    parameter WR_LANES = 17,
+    parameter OP_BITS = 8
+) (
+    // Slot 0 has no producer in the group and the runs of valid bits start
+    // above it, so its source registers and valid bit are not read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [WIDTH-1:0] s_ren_valid,
+    input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_src0_areg,
+    input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_src1_areg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [WIDTH*$clog2(AREGS)-1:0] s_ren_dest_areg,
+    input wire [WIDTH-1:0] dest_named,
+
+    // Nearest writer below each slot, one bit for each pair of slots
+    output wire [WIDTH*(WIDTH-1)/2-1:0] src0_near,
+    output wire [WIDTH*(WIDTH-1)/2-1:0] src1_near,
+    output wire [WIDTH*(WIDTH-1)/2-1:0] dest_near,
+
+    // No higher slot in use writes the same register
+    output wire [WIDTH-1:0] dest_alone
+);
+
+  `include "pyr_ren_defs.vh"
+
+  genvar i;
+  genvar j;
+
+  // Compare each source and destination with the destinations of other slots,
+  // and keep the nearest one below
+  generate
+    for (i = 0; i < WIDTH; i = i + 1) begin : g_slot_dep
+      wire [AREG_BITS-1:0] dest_areg = s_ren_dest_areg[i*AREG_BITS+:AREG_BITS];
 
       if (i > 0) begin : g_below
         wire [AREG_BITS-1:0] src0_areg = s_ren_src0_areg[i*AREG_BITS+:AREG_BITS];
@@ -110,6 +209,8 @@ module pyr_ren_dep #(
         wire [i-1:0] dest_hit;
 
         for (j = 0; j < i; j = j + 1) begin : g_writer
+          localparam PAIR = i * (i - 1) / 2 + j;
+
           wire [AREG_BITS-1:0] writer = s_ren_dest_areg[j*AREG_BITS+:AREG_BITS];
 
           assign src0_hit[j] = dest_named[j] & (writer == src0_areg);
@@ -117,20 +218,20 @@ module pyr_ren_dep #(
           assign dest_hit[j] = dest_named[j] & (writer == dest_areg);
 
           if (j == i - 1) begin : g_adjacent
-            assign src0_prod[i*WIDTH+j] = src0_use[i] & src0_hit[j];
-            assign src1_prod[i*WIDTH+j] = src1_use[i] & src1_hit[j];
-            assign dest_prev[i*WIDTH+j] = dest_use[i] & dest_hit[j];
+            assign src0_near[PAIR] = src0_hit[j];
+            assign src1_near[PAIR] = src1_hit[j];
+            assign dest_near[PAIR] = dest_hit[j];
           end else begin : g_masked
-            assign src0_prod[i*WIDTH+j] = src0_use[i] & src0_hit[j] & ~|src0_hit[i-1:j+1];
-            assign src1_prod[i*WIDTH+j] = src1_use[i] & src1_hit[j] & ~|src1_hit[i-1:j+1];
-            assign dest_prev[i*WIDTH+j] = dest_use[i] & dest_hit[j] & ~|dest_hit[i-1:j+1];
+            assign src0_near[PAIR] = src0_hit[j] & ~|src0_hit[i-1:j+1];
+            assign src1_near[PAIR] = src1_hit[j] & ~|src1_hit[i-1:j+1];
+            assign dest_near[PAIR] = dest_hit[j] & ~|dest_hit[i-1:j+1];
           end
         end
       end
 
       // Take a higher slot as in use from the valid bits above slot i alone.
-      // The result is gated by slot i's own use, and the short run keeps the
-      // lower slot bits off the compares.
+      // The parent gates the result by slot i's own use, and the short run
+      // keeps the lower slot bits off the compares.
       if (i < WIDTH - 1) begin : g_above
         wire [WIDTH-1:i+1] later_hit;
 
@@ -139,12 +240,40 @@ module pyr_ren_dep #(
               & (s_ren_dest_areg[j*AREG_BITS+:AREG_BITS] == dest_areg);
         end
 
-        assign dest_last[i] = dest_use[i] & ~|later_hit;
+        assign dest_alone[i] = ~|later_hit;
       end else begin : g_top
-        assign dest_last[i] = dest_use[i];
+        assign dest_alone[i] = 1'b1;
       end
     end
   endgenerate
+
+endmodule
+
+// Destination ranks of a rename group
+
+(* keep_hierarchy *)
+module pyr_ren_dep_rank #(
+    parameter THREADS = 4,
+    parameter AREGS = 32,
+    parameter PREGS = 512,
+    parameter WIDTH = 8,
+    parameter ROB_BITS = 8,
+    parameter CKPTS = 8,
+    parameter WR_LANES = 17,
+    parameter OP_BITS = 8
+) (
+    // No slot lies above the top slot, so its destination is never counted.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [WIDTH-1:0] dest_named,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [WIDTH-1:0] dest_use,
+    output wire [WIDTH*WIDTH-1:0] dest_rank
+);
+
+  `include "pyr_ren_defs.vh"
+
+  genvar i;
+  genvar k;
 
   // Rank each destination among those below it
   generate
@@ -173,3 +302,4 @@ module pyr_ren_dep #(
   endfunction
 
 endmodule
+/* verilator lint_on DECLFILENAME */
