@@ -102,6 +102,7 @@ module pyr_ren_out #(
   genvar position;
   genvar source;
   genvar lane;
+  genvar t;
 
   // Find the sources produced inside their own group
   wire [WIDTH-1:0] src0_inside;
@@ -282,9 +283,26 @@ module pyr_ren_out #(
   wire head_ready = thread_ready[head_thread];
   wire head_shown = queue_flag_reg[SLOT_AT] & head_ready;
 
-  // Show the head group from its registers. Reset gates the valid bits,
-  // because the queue still holds its groups in the first cycle of reset.
-  assign m_disp_valid = queue_flag_reg[SLOT_AT+:WIDTH] & {WIDTH{head_ready & ~rst}};
+  // Show the head group's slots of a ready thread
+  // m_disp_ready passes straight to m_disp_valid, so the slots are decoded by
+  // thread ahead of the edge and one AND-OR with the ready bits is left on
+  // the path. The queue takes head_shown from its own select above, so that
+  // these gates drive the port alone. Reset gates the valid bits, because the
+  // queue still holds its groups in the first cycle of reset.
+  reg [THREADS*WIDTH-1:0] head_show_reg;
+
+  generate
+    for (slot = 0; slot < WIDTH; slot = slot + 1) begin : g_show
+      wire [THREADS-1:0] thread_show;
+
+      for (t = 0; t < THREADS; t = t + 1) begin : g_thread
+        assign thread_show[t] = head_show_reg[t*WIDTH+slot];
+      end
+
+      assign m_disp_valid[slot] = |(thread_show & m_disp_ready) & ~rst;
+    end
+  endgenerate
+
   assign m_disp_thread = {WIDTH{head_thread}};
   assign m_disp_rob = queue_data_reg[ROB_AT+:WIDTH*ROB_BITS];
   assign m_disp_opcode = queue_data_reg[OPCODE_AT+:WIDTH*OP_BITS];
@@ -373,6 +391,27 @@ module pyr_ren_out #(
 
   always @(posedge clk) begin
     queue_data_reg <= queue_data_next;
+  end
+
+  // Decode the next head group by thread
+  wire [THREAD_BITS-1:0] head_thread_next = queue_data_next[THREAD_AT+:THREAD_BITS];
+  wire [THREADS*WIDTH-1:0] head_show_next;
+
+  generate
+    for (t = 0; t < THREADS; t = t + 1) begin : g_head_show
+      localparam [THREAD_BITS-1:0] INDEX = t;
+
+      assign head_show_next[t*WIDTH+:WIDTH] =
+          queue_flag_next[SLOT_AT+:WIDTH] & {WIDTH{head_thread_next == INDEX}};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst) begin
+      head_show_reg <= {(THREADS * WIDTH) {1'b0}};
+    end else begin
+      head_show_reg <= head_show_next;
+    end
   end
 
 endmodule
