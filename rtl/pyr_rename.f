@@ -1,4 +1,6 @@
 +incdir+rtl
+rtl/pyr_ren_dep_search.v
+rtl/pyr_ren_dep_rank.v
 rtl/pyr_ren_dep.v
 rtl/pyr_ren_free.v
 rtl/pyr_ren_map_write.v
