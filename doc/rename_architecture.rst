@@ -43,6 +43,8 @@ Units
      - Combinational decode of the offered group: the slots in use, the
        producer slot of each source, the earlier writer of each destination,
        the youngest writer of each register and the rank of each destination.
+       The register searches are in ``pyr_ren_dep_search`` and the ranks in
+       ``pyr_ren_dep_rank``.
    * - ``pyr_ren_map``
      - The speculative map of every thread and the committed map, in
        registers. Source and old-tag reads for the renaming thread, the rename
@@ -72,7 +74,9 @@ Units
      - The source-ready stage register, the output queue, its drop on a flush,
        the dispatch port and the room term of the ready rule. The sources of
        the stage and the queue are compared here with this cycle's written
-       lanes, and the lane valids are applied last.
+       lanes, and the lane valids are applied last. The slots of the head
+       group are registered for each thread, so ``m_disp_ready`` passes one
+       AND-OR and the reset gate on its way to ``m_disp_valid``.
 
 Signals between units
 ---------------------
