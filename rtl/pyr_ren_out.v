@@ -178,8 +178,8 @@ module pyr_ren_out #(
 
   // Look up the sources in this cycle's lanes
   // The tags are compared first and the lane valids applied last, in one
-  // AND-OR next to the register, because the valids arrive late from the
-  // register file's flush gate.
+  // AND-OR next to the register, because the lanes arrive late from the
+  // ROB.
   wire [WIDTH-1:0] stage_src0_written;
   wire [WIDTH-1:0] stage_src1_written;
   wire [QUEUE_SOURCES*TAG_BITS-1:0] queue_src0_tag;
