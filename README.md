@@ -567,7 +567,11 @@ The tasks, depths and gaps are in [formal/README.rst](formal/README.rst).
 4a0bcd1 (m45 to m74), with m75 drawn at 8d9eae1 in place of m61, which does
 not build, m76 to m78 drawn at f4bef9b in place of m58, m62 and m66, whose
 lines the timing work removed, and m79 drawn at 25e1852 in place of m77,
-which does not build. These are deliberate test bugs, applied to copies only.
+which does not build. m80 and m81 were drawn at aceb91e in place of m46 and
+m74, whose lines moved into `pyr_ren_dep_rank`. These are deliberate test
+bugs, applied to copies only. m81 (the urgency compare of the release-lane
+grant) survived its drawn test, which has one thread and so no grant, and
+`flush_all_threads` on the default build kills it.
 m78 (the range check of a source register) first survived, because
 `protocol_errors` named registers past the first one out of range. The test
 now names `AREGS` itself, and kills it. m52 (the reset value of the output
