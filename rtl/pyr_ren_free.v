@@ -45,9 +45,16 @@ module pyr_ren_free #(
   localparam PUSH_LANES = CMT_LANES + REC_LANES;
   localparam PUSH_BITS = $clog2(PUSH_LANES + 1);
 
-  // Offset of a push from the first position of the tail's row
+  // Prefix count levels over the recovery lanes
+  localparam REC_LEVELS = $clog2(REC_LANES);
+  localparam REC_LAST = REC_LEVELS * REC_LANES;
+
+  // Offset of a push from the first position of the tail's row. A distance
+  // has one bit more, so that a target behind the first lane of a group
+  // matches no offset.
   localparam REACH = BANKS - 1 + PUSH_LANES;
   localparam REACH_BITS = PUSH_BITS + 1;
+  localparam DISTANCE_BITS = REACH_BITS + 1;
   localparam STEPS = (REACH + BANKS - 1) / BANKS;
 
   // Wide enough for a position or a count plus every push
@@ -87,6 +94,7 @@ module pyr_ren_free #(
   genvar s;
   genvar k;
   genvar l;
+  genvar v;
   generate
     for (r = 0; r < ROWS; r = r + 1) begin : g_row_decode
       localparam [ROW_BITS-1:0] ROW = r;
@@ -147,23 +155,72 @@ module pyr_ren_free #(
   wire [COUNT_BITS-1:0] dest_count = count_ones(dest_use);
   wire [FREE_COUNT_BITS-1:0] dest_wide = {{(FREE_COUNT_BITS - COUNT_BITS) {1'b0}}, dest_count};
   wire too_few = (dest_wide > count_reg);
-  wire [COUNT_BITS-1:0] pop_count =
-      ~ren_keep ? {COUNT_BITS{1'b0}} : too_few ? count_reg[COUNT_BITS-1:0] : dest_count;
+  wire [COUNT_BITS-1:0] pop_kept = too_few ? count_reg[COUNT_BITS-1:0] : dest_count;
+  wire [COUNT_BITS-1:0] pop_count = ren_keep ? pop_kept : {COUNT_BITS{1'b0}};
 
-  // Place each push after the valid lanes below it
+  // Split the pushes into their two groups
   wire [PUSH_LANES-1:0] push_valid = {rec_push_valid, cmt_push_valid};
   wire [PUSH_LANES*TAG_BITS-1:0] push_tag = {rec_push_tag, cmt_push_tag};
-  wire [PUSH_LANES*REACH_BITS-1:0] push_reach;
+  wire [REC_LANES-1:0] rec_valid = push_valid[PUSH_LANES-1:CMT_LANES];
+  wire [PUSH_BITS-1:0] cmt_count = count_lanes(push_valid, CMT_LANES);
+
+  // Count the recovery pushes up to each lane in a prefix tree of adds,
+  // because their valids arrive late. The commit lanes keep a serial count.
+  wire [(REC_LEVELS+1)*REC_LANES*PUSH_BITS-1:0] rec_prefix;
 
   generate
-    for (l = 0; l < PUSH_LANES; l = l + 1) begin : g_compact
-      wire [PUSH_BITS-1:0] offset = count_lanes(push_valid, l);
+    for (l = 0; l < REC_LANES; l = l + 1) begin : g_rec_leaf
+      assign rec_prefix[l*PUSH_BITS+:PUSH_BITS] = {{(PUSH_BITS - 1) {1'b0}}, rec_valid[l]};
+    end
 
-      assign push_reach[l*REACH_BITS+:REACH_BITS] =
-          {{(REACH_BITS - BANK_BITS) {1'b0}}, tail_bank} +
-          {{(REACH_BITS - PUSH_BITS) {1'b0}}, offset};
+    for (v = 1; v <= REC_LEVELS; v = v + 1) begin : g_rec_level
+      localparam HALF = 1 << (v - 1);
+      localparam SOURCE = (v - 1) * REC_LANES;
+      localparam RESULT = v * REC_LANES;
+
+      for (l = 0; l < REC_LANES; l = l + 1) begin : g_lane
+        wire [PUSH_BITS-1:0] own = rec_prefix[(SOURCE+l)*PUSH_BITS+:PUSH_BITS];
+
+        if ((l / HALF) % 2 == 1) begin : g_add
+          localparam BELOW = (l / HALF) * HALF - 1;
+
+          assign rec_prefix[(RESULT+l)*PUSH_BITS+:PUSH_BITS] =
+              own + rec_prefix[(SOURCE+BELOW)*PUSH_BITS+:PUSH_BITS];
+        end else begin : g_pass
+          assign rec_prefix[(RESULT+l)*PUSH_BITS+:PUSH_BITS] = own;
+        end
+      end
     end
   endgenerate
+
+  wire [PUSH_BITS-1:0] rec_count = rec_prefix[(REC_LAST+REC_LANES-1)*PUSH_BITS+:PUSH_BITS];
+
+  // Offset each push by the valid lanes below it in its group
+  wire [PUSH_LANES*DISTANCE_BITS-1:0] push_offset;
+
+  generate
+    for (l = 0; l < PUSH_LANES; l = l + 1) begin : g_offset
+      if (l < CMT_LANES) begin : g_cmt
+        wire [PUSH_BITS-1:0] offset = count_lanes(push_valid, l);
+
+        assign push_offset[l*DISTANCE_BITS+:DISTANCE_BITS] =
+            {{(DISTANCE_BITS - PUSH_BITS) {1'b0}}, offset};
+      end else if (l == CMT_LANES) begin : g_rec_first
+        assign push_offset[l*DISTANCE_BITS+:DISTANCE_BITS] = {DISTANCE_BITS{1'b0}};
+      end else begin : g_rec
+        localparam BELOW = REC_LAST + l - CMT_LANES - 1;
+
+        assign push_offset[l*DISTANCE_BITS+:DISTANCE_BITS] =
+            {{(DISTANCE_BITS - PUSH_BITS) {1'b0}}, rec_prefix[BELOW*PUSH_BITS+:PUSH_BITS]};
+      end
+    end
+  endgenerate
+
+  // Start each group at the tail bank, the recovery group after the commit
+  // pushes
+  wire [DISTANCE_BITS-1:0] cmt_start = {{(DISTANCE_BITS - BANK_BITS) {1'b0}}, tail_bank};
+  wire [DISTANCE_BITS-1:0] rec_start =
+      cmt_start + {{(DISTANCE_BITS - PUSH_BITS) {1'b0}}, cmt_count};
 
   // Gather the pushes of each bank by row step past the tail's row
   wire [BANKS*STEPS-1:0] step_valid;
@@ -172,12 +229,17 @@ module pyr_ren_free #(
   generate
     for (b = 0; b < BANKS; b = b + 1) begin : g_bank_push
       for (s = 0; s < STEPS; s = s + 1) begin : g_step
-        localparam [REACH_BITS-1:0] TARGET = s * BANKS + b;
+        localparam [DISTANCE_BITS-1:0] TARGET = s * BANKS + b;
 
+        // Compare the late recovery offsets with a distance found early
+        wire [DISTANCE_BITS-1:0] cmt_distance = TARGET - cmt_start;
+        wire [DISTANCE_BITS-1:0] rec_distance = TARGET - rec_start;
         wire [PUSH_LANES-1:0] hit;
 
         for (l = 0; l < PUSH_LANES; l = l + 1) begin : g_lane
-          assign hit[l] = push_valid[l] & (push_reach[l*REACH_BITS+:REACH_BITS] == TARGET);
+          wire [DISTANCE_BITS-1:0] distance = (l < CMT_LANES) ? cmt_distance : rec_distance;
+
+          assign hit[l] = push_valid[l] & (push_offset[l*DISTANCE_BITS+:DISTANCE_BITS] == distance);
         end
 
         assign step_valid[b*STEPS+s] = |hit;
@@ -229,19 +291,32 @@ module pyr_ren_free #(
   assign head_next = wrap_position(head_sum);
 
   // Advance the tail past the pushes
-  wire [PUSH_BITS-1:0] push_count = count_lanes(push_valid, PUSH_LANES);
+  wire [PUSH_BITS-1:0] push_count = cmt_count + rec_count;
   wire [POS_SUM_BITS-1:0] tail_sum =
       {2'b00, tail_reg} + {{(POS_SUM_BITS - PUSH_BITS) {1'b0}}, push_count};
 
   assign tail_next = wrap_position(tail_sum);
 
-  // Count the tags held at the end of the cycle
-  wire [COUNT_SUM_BITS-1:0] pop_wide = {{(COUNT_SUM_BITS - COUNT_BITS) {1'b0}}, pop_count};
-  wire [COUNT_SUM_BITS-1:0] push_wide = {{(COUNT_SUM_BITS - PUSH_BITS) {1'b0}}, push_count};
-  wire [COUNT_SUM_BITS-1:0] count_sum = {2'b00, count_reg} - pop_wide + push_wide;
+  // Count the tags held before the recovery pushes, kept or not
+  wire [COUNT_SUM_BITS-1:0] kept_wide = {{(COUNT_SUM_BITS - COUNT_BITS) {1'b0}}, pop_kept};
+  wire [COUNT_SUM_BITS-1:0] cmt_wide = {{(COUNT_SUM_BITS - PUSH_BITS) {1'b0}}, cmt_count};
+  wire [COUNT_SUM_BITS-1:0] held_idle = {2'b00, count_reg} + cmt_wide;
+  wire [COUNT_SUM_BITS-1:0] held_kept = {2'b00, count_reg} - kept_wide + cmt_wide;
+  wire [FREE_COUNT_BITS-1:0] held =
+      ren_keep ? held_kept[FREE_COUNT_BITS-1:0] : held_idle[FREE_COUNT_BITS-1:0];
 
-  assign count_next = count_sum[FREE_COUNT_BITS-1:0];
-  assign free_room_next = (count_sum >= ROOM);
+  // Add the recovery pushes
+  wire [COUNT_SUM_BITS-1:0] rec_wide = {{(COUNT_SUM_BITS - PUSH_BITS) {1'b0}}, rec_count};
+
+  assign count_next = held + rec_wide[FREE_COUNT_BITS-1:0];
+
+  // Compare the recovery count with the tags short of W, with and without
+  // the group's pops. The recovery count is too late for the whole sum and
+  // compare, and ren_keep later still, so it only picks the result.
+  wire room_idle = (rec_wide >= shortfall(held_idle));
+  wire room_kept = (rec_wide >= shortfall(held_kept));
+
+  assign free_room_next = ren_keep ? room_kept : room_idle;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -265,6 +340,14 @@ module pyr_ren_free #(
       if (sum >= POSITION_LIMIT) begin
         wrap_position = wrap_position - WRAP_STEP;
       end
+    end
+  endfunction
+
+  // Tags still needed for W, at most W
+  function [COUNT_SUM_BITS-1:0] shortfall;
+    input [COUNT_SUM_BITS-1:0] held_tags;
+    begin
+      shortfall = (held_tags >= ROOM) ? {COUNT_SUM_BITS{1'b0}} : ROOM - held_tags;
     end
   endfunction
 
