@@ -352,54 +352,47 @@ in a per-dispatch serial number, so two producers never write equal values.
 
 ### Timing before placement
 
-Timing is at 384 MHz (2,604 ps) at the slow corner before placement. A unit
+Timing is at 384 MHz (2,604 ps) at the slow corner before placement, with the
+port loads, input slews and clock uncertainty of `syn/constraint.sdc`. A unit
 run (`make synth UNIT=...`) takes the budgets of `syn/unit.sdc` for the
 signals between units, and the aim is a slack of at least 10% of the period
-(260 ps) on every path. Every figure below was measured with the present
-constraints on the commit it names, and the unit's RTL has not changed since.
-The release 1.0 figures are kept for comparison, and those of
-`pyr_sched_bind`, `pyr_repair` and `pyr_iq` were taken before `ar_kill` moved
-to 0.30 of the period.
+(260 ps) on every path. The first column was measured before the port loads,
+slews and uncertainty were added, on the commit it names, and the second with
+them.
 
-| Unit (`make synth UNIT=`) | Release 1.0 | Now | Worst path now |
+| Unit (`make synth UNIT=`) | Without load, slew and uncertainty | Now | Worst path now |
 | --- | --- | --- | --- |
-| `pyr_sched`, wakeup-select loop | +224.9 ps (258,832 cells, 144b4b9) | +1.9 ps (256,632 cells, 5cbcb1c) | the registered flush id (`last_flush_rob_reg`) through the compare with the select-stage ids to `ar_dropped` |
-| `pyr_sched_bind`, dispatch port binding | -89.0 ps (6,209 cells, 89b8eea) | +76.0 ps (4,361 cells, 5cbcb1c) | `s_disp_class` through the class rank to `disp_port` |
-| `pyr_repair` | -178.1 ps (1,325 cells, 89b8eea) | +78.7 ps (1,441 cells, af229b9) | `rd_conflict_any` to `bcast_cancel` |
-| `pyr_iq` | -32.5 ps (54,784 cells, 89b8eea) | +12.0 ps (54,082 cells, da25f3b) | `s_disp_valid` through the slot compare to `disp_write` |
-| `pyr_arb` | +283.3 ps (25,926 cells, 4e8ae36) | +282.6 ps (26,177 cells, af229b9) | `rd_conflict_read` register to its port |
-| `pyr_byp` | +229.8 ps (52,157 cells, 4e8ae36) | +258.8 ps (52,437 cells, d432633) | a flight destination register to `wr_due` |
+| `pyr_sched`, wakeup-select loop | +1.9 ps (256,632 cells, 5cbcb1c) | UNIT_SCHED | UNIT_SCHED_PATH |
+| `pyr_sched_bind`, dispatch port binding | +76.0 ps (4,361 cells, 5cbcb1c) | +52.5 ps (4,153 cells, 3bf80c9) | `port_count` through the rank pick to `disp_port` |
+| `pyr_repair` | +78.7 ps (1,441 cells, af229b9) | +77.5 ps (1,405 cells, 6d83618) | `rd_conflict_any` to `wake_withdraw` |
+| `pyr_iq` | +12.0 ps (54,082 cells, da25f3b) | UNIT_IQ | UNIT_IQ_PATH |
+| `pyr_arb` | +282.6 ps (26,177 cells, af229b9) | +232.4 ps (26,837 cells, 6d83618) | `rd_conflict_read` register to its port |
+| `pyr_byp` | +258.8 ps (52,437 cells, d432633) | UNIT_BYP | UNIT_BYP_PATH |
 | `pyr_prf` | +295.2 ps (449,122 cells, 4e8ae36) | not measured again | `wr_valid` to a bank row register |
-| `pyr_bank_ram` | +278.0 ps (18,685 cells) | +319.1 ps (22,352 cells, d432633) | `read_addr` to `read_data` |
-| `pyr_arb_fill` | +362.4 ps (810 cells, 7b47f11) | +372.7 ps (804 cells, d432633) | `s_flush_rob` to `fill_claim_valid` |
+| `pyr_bank_ram` | +319.1 ps (22,352 cells, d432633) | +269.1 ps (22,352 cells, 6d83618) | `read_addr` to `read_data` |
+| `pyr_arb_fill` | +372.7 ps (804 cells, d432633) | +297.3 ps (804 cells, 6d83618) | `s_flush_rob` to `fill_claim_valid` |
 
-Four changes took the units to their budgets. The following-group kill of
-`pyr_repair` comes from a conflict summary that `pyr_arb` registers, and the
-load-miss kills of the arbitration and read stages come from a miss match
-registered a cycle ahead, the read stage's from the next-state spec bits of
-`pyr_arb` (`rd_spec_next`). The flush compare of `pyr_flush` compares ROB ages
-in a tree. The dispatch port binding no longer waits for the flush compare: a
-flushed slot still counts when the slots above it are bound, which the
-interface allows, and `pyr_iq` drops it. The nested ternaries of parameters
-that sized ports became constant functions of `rtl/pyr_defs.vh`
-(`pyr_index_bits`, `pyr_largest`, `pyr_smallest`). `pyr_prf` was not run
-again, because its RTL has not changed since 4e8ae36 and a run takes over an
-hour, so its figure predates the constraint change of release 1.0.
+With the uncertainty, `pyr_sched_bind` missed its budgets by 32.1 ps at
+6d83618, on `s_disp_class` through the class select of the rank to
+`disp_port`. Each slot is now ranked among the lower slots of every class, and
+its own class picks among those ports last (3bf80c9). `pyr_prf` was not run
+again, because a run takes over an hour and its RTL has not changed since
+4e8ae36.
 
-`make synth` of the full default build at commit d432633 gives 851,227 cells
-and a worst setup slack of +176.7 ps at the slow corner before placement, with
-no negative slack on any path (+141.9 ps at b7d4694 for release 1.0). The aim
-of 260 ps is missed on the ten worst paths (+176.7 ps to +257.2 ps), which all
-run from `s_flush_rob` (an input at 0.30 of the period) through the flush
-compare of the queue entries and the count of flushed entries of each port
-into the per-port counts of `pyr_iq`. The register file takes 447,261 of the
-cells, the scheduler 255,044, the bypass 65,402, the queue 55,382,
-arbitration 26,732 and repair 1,406. The later commits of the table above
-change the dispatch port binding and the read-stage miss of repair, which are
-not on these paths, and the block has not been synthesized again since. The
-unit figures are tighter than the block figure because a unit run fixes every
-signal between units at its budget in `syn/unit.sdc`, and the paths of the
-block need not use those budgets in full.
+`make synth` of the full default build at commit 6d83618 gives 852,213 cells
+and a worst setup slack of +133.0 ps at the slow corner before placement, with
+no negative slack on any path (+176.7 ps at d432633 without the port loads,
+slews and uncertainty). The aim of 260 ps is missed on the ten worst paths
+(+133.0 ps to +203.0 ps), which all run from `s_flush_rob` (an input at 0.30
+of the period) through the flush compare of the queue entries and the count of
+flushed entries of each port into the per-port counts of `pyr_iq`. The
+register file takes 449,504 of the cells, the scheduler 254,231, the bypass
+65,424, the queue 55,123, arbitration 26,573 and repair 1,358. Commit 3bf80c9
+changes only the dispatch port binding, which is not on these paths, and the
+block has not been synthesized again since. The unit figures are tighter than
+the block figure because a unit run fixes every signal between units at its
+budget in `syn/unit.sdc`, and the paths of the block need not use those
+budgets in full.
 
 ### Layout
 
@@ -568,7 +561,8 @@ The tasks, depths and gaps are in [formal/README.rst](formal/README.rst).
 not build, m76 to m78 drawn at f4bef9b in place of m58, m62 and m66, whose
 lines the timing work removed, and m79 drawn at 25e1852 in place of m77,
 which does not build. m80 and m81 were drawn at aceb91e in place of m46 and
-m74, whose lines moved into `pyr_ren_dep_rank`. These are deliberate test
+m74, whose lines moved into `pyr_ren_dep_rank`, and m82 at f7a37cc in place
+of m67, whose line the free list's push count replaced. These are deliberate test
 bugs, applied to copies only. m81 (the urgency compare of the release-lane
 grant) survived its drawn test, which has one thread and so no grant, and
 `flush_all_threads` on the default build kills it.
@@ -581,39 +575,40 @@ gives the outcome of every row.
 
 ### Synthesis
 
-`make synth BLOCK=rename` of the full default build at commit f4bef9b gives
-294,188 cells and a worst setup slack of +110.0 ps at the slow corner before
-placement, against the aim of 260 ps. The first run, at 1814c50, gave
-278,761 cells and +32.1 ps. The worst paths are the one combinational path of
-the engine, from `m_disp_ready` through the thread select of the head group to
-`m_disp_valid`, which the port budgets of `syn/rename.sdc` give 0.10 of the
-period (260 ps), so its slack can never reach the aim. Every other path has
-at least +474.3 ps, the worst of them from a release walk register of
-`pyr_ren_log` into the free list's slot tags. Commit d1a4d8b, after that run,
-writes the slot prefix of `pyr_ren_dep` as one AND a slot, with the same
-logic.
+Timing is at the slow corner before placement, with the port loads, input
+slews and clock uncertainty of `syn/rename.sdc`. `make synth BLOCK=rename` of
+the full default build at commit REN_BLOCK_COMMIT gives REN_BLOCK_CELLS cells
+and a worst setup slack of REN_BLOCK_SLACK, against the aim of 260 ps.
+REN_BLOCK_TEXT At 6d83618, before the head group of `pyr_ren_out` was
+registered for each thread, the same run gave 306,311 cells and +5.2 ps on
+that path (+110.0 ps at f4bef9b without the port loads, slews and
+uncertainty). Every other path had at least +400.9 ps, the worst of them from
+a release walk register of `pyr_ren_log` into the free list's slot tags.
 
 Unit runs (`make synth UNIT=...`) against the budgets of
-`syn/rename_unit.sdc` give the figures below. Each was measured on the commit
-it names, and the RTL and budgets of `pyr_ren_free` and `pyr_ren_ckpt` have
-not changed since theirs.
+`syn/rename_unit.sdc` give the figures below. The first column was measured
+before the port loads, slews and uncertainty were added, and the second with
+them, each on the commit it names.
 
-| Unit | Cells | Slack | Commit | Worst path |
-| --- | --- | --- | --- | --- |
-| `pyr_ren_dep` | 1,215 | +3.0 ps | d1a4d8b | `s_ren_valid` through the slot prefix to `dest_use` |
-| `pyr_ren_free` | 33,604 | +31.9 ps | 1814c50 | `rec_push_valid` through the push count to `free_room_next` |
-| `pyr_ren_map` | 40,934 | +53.0 ps | 286249f | `ren_thread` through the thread select to `snapshot` |
-| `pyr_ren_ckpt` | 42,867 | +292.6 ps | 1814c50 | restore registers to their ports |
-| `pyr_ren_ready` | 28,861 | +468.5 ps | db08e32 | `s_wr_valid` into the ready table |
-| `pyr_ren_out` | 21,928 | +110.0 ps | db08e32 | `m_disp_ready` through the head thread select to `m_disp_valid` |
-| `pyr_ren_log` | 133,518 | -146.6 ps | dfaf59b | `s_ren_thread` through the tail select to `ren_rob` |
+| Unit | Without load, slew and uncertainty | Now | Worst path now |
+| --- | --- | --- | --- |
+| `pyr_ren_dep` | +3.0 ps (1,215 cells, d1a4d8b) | +10.6 ps (1,274 cells, ffd31ba) | `s_ren_dest_areg` through the register search to `dest_prev` |
+| `pyr_ren_free` | +31.9 ps (33,604 cells, 1814c50) | +71.5 ps (32,401 cells, c688304) | `dest_rank` through the rank select to `new_tag` |
+| `pyr_ren_map` | +53.0 ps (40,934 cells, 286249f) | +3.0 ps (40,934 cells, 6d83618) | `ren_thread` through the thread select to `snapshot` |
+| `pyr_ren_ckpt` | +292.6 ps (42,867 cells, 1814c50) | +242.6 ps (42,867 cells, 6d83618) | restore registers to their ports |
+| `pyr_ren_ready` | +468.5 ps (28,861 cells, db08e32) | +418.8 ps (28,861 cells, 6d83618) | `stage_src*_tag` through the table read to `stage_src*_table` |
+| `pyr_ren_out` | +110.0 ps (21,928 cells, db08e32) | +49.0 ps (21,630 cells, 84706f2) | `m_disp_ready` through the head group's AND-OR to `m_disp_valid` |
+| `pyr_ren_log` | -146.6 ps (133,518 cells, dfaf59b) | not measured again | `s_ren_thread` through the tail select to `ren_rob` |
 
-The written-lane compare moved from `pyr_ren_ready` into `pyr_ren_out`, next
-to the registers that take its result, so the late lane valids no longer
-cross between units (-310.4 ps before). The map's write select became its own
-module (`pyr_ren_map_write`), and so did the log's take decision and pointer
-steps (`pyr_ren_log_take`). A module of its own keeps synthesis from hanging
-the short paths to the unit's ports at the far end of one buffer chain.
+With the uncertainty, `pyr_ren_dep` missed its budgets by 72.1 ps and
+`pyr_ren_free` by 18.1 ps at 6d83618. The register searches and destination
+ranks of `pyr_ren_dep` are now modules of their own that synthesis keeps
+apart from the slot prefix (`pyr_ren_dep_search`, `pyr_ren_dep_rank`), the
+free list counts its recovery pushes in a prefix tree and compares the room
+against counts found ahead of them, and `pyr_ren_out` registers the slots of
+the head group for each thread, so `m_disp_ready` meets one AND-OR on its way
+to `m_disp_valid`. `pyr_ren_log` takes about an hour under load and was not
+run again.
 
 ### Layout
 
@@ -637,23 +632,25 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 
 ### Register file
 
-- Full-size timing meets the clock (`make synth`, +176.7 ps before placement
-  at d432633) but not the aim of a 10% margin (260 ps). The ten worst paths
+- Full-size timing meets the clock (`make synth`, +133.0 ps before placement
+  at 6d83618) but not the aim of a 10% margin (260 ps). The ten worst paths
   run from `s_flush_rob` through the flush compare of the queue entries and
   the count of flushed entries of each port into the per-port counts of
-  `pyr_iq`. In the unit run of `pyr_iq` these paths have +207.5 ps (OpenSTA on
-  the netlist of `make synth UNIT=pyr_iq` at da25f3b), about 970 ps of it in
+  `pyr_iq`. In the unit run of `pyr_iq` these paths had +207.5 ps without the
+  port loads, slews and uncertainty (OpenSTA on the netlist of `make synth
+  UNIT=pyr_iq` at da25f3b), about 970 ps of it in
   the 64-entry count and its subtraction. Counting the flushed entries in two
   halves and subtracting them after the allocation sums came out worse
   (+147.8 ps) and was not kept. After the tree compare of the flush ages and
   that attempt, the miss stands. Keeping the port counts in carry-save form,
   or comparing the flush id as decoded halves against masks built from the
   registered entry ids, has not been tried.
-- `pyr_sched` meets its unit budgets by +1.9 ps at 5cbcb1c, but the same
-  path, from the registered flush id through the compare with the
-  select-stage ROB ids to `ar_dropped`, had -59.8 ps at d432633 with the same
-  logic. Synthesis moves it by about 60 ps between runs, so the unit has no
-  margin there.
+- `pyr_sched` met its unit budgets by +1.9 ps at 5cbcb1c without the port
+  loads, slews and uncertainty, and the same path, from the registered flush
+  id through the compare with the select-stage ROB ids to `ar_dropped`, had
+  -59.8 ps at d432633 with the same logic. The 50 ps of setup uncertainty
+  alone would take it below zero. SCHED_NOW
+- UNITS_NOT_RUN
 - The full block has not been placed and routed at full size. It is laid out
   at a reduced size only (Layout above), because the full build is over
   800,000 cells. Of the units, `pyr_bank_ram`, `pyr_arb_fill` and `pyr_repair`
@@ -722,21 +719,26 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 
 ### Rename engine
 
-- Full-size timing meets the clock (`make synth BLOCK=rename`, +110.0 ps
-  before placement at f4bef9b, +32.1 ps at 1814c50) but not the aim of a 10%
-  margin (260 ps). The miss is on one path, from `m_disp_ready` through the
-  thread select of the head group to `m_disp_valid`, which the port budgets
-  of `syn/rename.sdc` give 260 ps in all, so no RTL can reach the aim there.
-  Every other path has at least +474.3 ps.
+- Full-size timing meets the clock (`make synth BLOCK=rename`, REN_BLOCK_SLACK
+  before placement at REN_BLOCK_COMMIT) but not the aim of a 10% margin
+  (260 ps). The miss is on the one path from an input to an output, from
+  `m_disp_ready` through the head group's AND-OR to `m_disp_valid`, which the
+  port budgets of `syn/rename.sdc` give 260 ps less the setup uncertainty in
+  all, so no RTL can reach the aim there.
 - `pyr_ren_log` misses its unit budgets after two attempts (`make synth
-  UNIT=pyr_ren_log`, -146.6 ps at dfaf59b, -157.7 ps before): `s_ren_thread`
-  through the tail select to `ren_rob`, and -113.3 ps from the flush to
-  `flush_take`. Synthesis sees only the period, not the unit budgets, and hangs
-  the short paths to the unit's ports at the far end of buffer chains, so the
-  `ren_rob` figure moved from +11.9 ps to -146.6 ps between two runs of the
-  same logic. `pyr_ren_dep` meets its budgets with +3.0 ps, and its group
-  decode has 260 ps in all between the group's arrival and `dest_use`, so it
-  cannot reach the aim either.
+  UNIT=pyr_ren_log`, -146.6 ps at dfaf59b, -157.7 ps before, both without the
+  port loads, slews and uncertainty): `s_ren_thread` through the tail select
+  to `ren_rob`, and -113.3 ps from the flush to `flush_take`. Synthesis sees
+  only the period, not the unit budgets, and hangs the short paths to the
+  unit's ports at the far end of buffer chains, so the `ren_rob` figure moved
+  from +11.9 ps to -146.6 ps between two runs of the same logic. The unit has
+  not been synthesized with the uncertainty, which takes 50 ps more from every
+  path.
+- `pyr_ren_dep` (+10.6 ps) and `pyr_ren_map` (+3.0 ps) meet their unit
+  budgets with little margin. The group decode of `pyr_ren_dep` has 260 ps in
+  all between the group's arrival and `dest_use`, so it cannot reach the aim,
+  and its margin depends on synthesis keeping `pyr_ren_dep_search` and
+  `pyr_ren_dep_rank` apart from the slot prefix.
 - `syn/rename.sdc` takes `m_disp_ready` at 0.20 of the period, but the register
   file block's constraints promise its `s_disp_ready` only by 0.40, and the
   path from `m_disp_ready` through `m_disp_valid` to the register file's
