@@ -89,7 +89,8 @@ layout in [syn/README.rst](syn/README.rst).
 ## Rename engine
 
 The rename engine is new in this repository and is not yet part of a release,
-because its layout has not yet run to the end.
+because its reduced layout misses setup at the slow corner on one path
+(Layout below).
 Every unit is in its final form, wired to its top and tested there, and its
 figures below name the make target and commit that measured them.
 
@@ -622,9 +623,36 @@ a wide group. Its synthesized netlist goes through the gate-level checks of
 control output known and idle after reset, and `directed`, 38 groups on two
 threads with in-group dependences, checkpoint requests and a checkpoint miss,
 a stalled consumer, a flush with recovery and ROB id wrap, checked against a
-model of the interface in the testbench. At 1475c26 synthesis gave 33,504
-cells and both checks passed on the netlist, but the layout did not finish
-routing (Known issues).
+model of the interface in the testbench.
+
+At commit 6d83618, with the port loads, slews and uncertainty of
+`syn/rename.sdc`, `make pnr BLOCK=rename` routed the engine with no DRC
+violation and no unrouted net, but it failed on setup at the slow corner. Its
+route step took 125 minutes on 4 cores of a machine shared with other layouts,
+and the detailed router needed seven passes (15,538 violations after the
+first) and peaked at 12.0 GB.
+
+| Figure | Target | Result |
+| --- | --- | --- |
+| cells after synthesis | under 40,000 | 33,504 |
+| cells after routing, fill and tap cells apart | | 30,920 (67,229 fill and tap) |
+| cell area | | 4,171.6 um2 in a core of 12,141.2 um2 (34.4%) |
+| worst setup slack, slow corner (WC) | 0 ps or more | -20.6 ps (TNS -76.2 ps) |
+| worst hold slack, slow corner (WC) | 0 ps or more | +74.4 ps |
+| worst setup slack, fast corner (BC) | 0 ps or more | +66.8 ps |
+| worst hold slack, fast corner (BC) | 0 ps or more | +24.2 ps |
+| DRC violations after detailed routing | 0 | 0 |
+| unrouted nets | 0 | 0 |
+
+The four failing endpoints are the bits of `m_disp_valid`, on the path from
+`rst` through its input buffer, one buffer of the reset tree and the reset
+gate of `pyr_ren_out`. `rst` arrives at 0.20 of the period and `m_disp_valid`
+is due at 0.30, so the path has 260 ps less the setup uncertainty, and the two
+buffers of the reset tree take about 115 ps of it. The next output,
+`s_ren_ready`, has +81.4 ps. Both gate-level checks passed on the netlist of
+that run, and on the netlist of the same reduced build synthesized at
+c05a5f9 (32,757 cells), whose `pyr_ren_dep`, `pyr_ren_free` and `pyr_ren_out`
+have been restructured since. That RTL has not been laid out.
 
 ## Known issues
 
@@ -744,13 +772,13 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   path from `m_disp_ready` through `m_disp_valid` to the register file's
   `s_disp_valid` (due at 0.30) cannot meet both. The two blocks have not been
   synthesized together.
-- The engine has not been laid out to the end. `make pnr BLOCK=rename` at the
-  reduced size (Layout above) ran at 1475c26: synthesis gave 33,504 cells and
-  the netlist passed both gate-level checks, but detailed routing was still in
-  its third pass (14,932 violations after the first and 3,413 after the
-  second) when this README was written, so there is no slack, DRC or unrouted-net figure. Two earlier runs
-  were stopped before routing ended, one for an RTL change and one when the
-  disk filled.
+- The reduced layout of the engine (`make pnr BLOCK=rename` at 6d83618) routes
+  with no DRC violation or unrouted net but misses setup at the slow corner by
+  20.6 ps, on `rst` through the reset tree and the reset gate to
+  `m_disp_valid`. The interface keeps `m_disp_valid` low in every cycle of
+  reset, so the gate stays, and the flow buffers `rst` for its fanout before
+  it repairs timing. The restructured RTL of `pyr_ren_out`, `pyr_ren_dep` and
+  `pyr_ren_free` (c05a5f9) has not been laid out.
 - The formal tag properties (`tag_conserved`, `tag_taken`, `tag_push_free`,
   `tag_push_twice`) are proved to depth 9 only, which reaches the first
   release-walk and commit pushes but no wrap of the free list or the ROB ids.
