@@ -219,34 +219,25 @@ time, which you should set on a machine short of memory. A test listed in `dv/te
 counted as known and does not fail the run, and one that passes prints a note.
 Unit tests are listed there as `unit UNIT BUILD TEST SEED REASON`.
 
-A clean-clone `bash .ci/run` at commit 1475c26, with an empty HOME and 6 jobs
-on an 8-core machine that a layout run (`make pnr BLOCK=rename`, 3 cores)
-shared, passed every stage in 1,425 s (23.8 minutes) and 8,454 processor
-seconds. On a 2-core machine the run would take at least the processor
-seconds over two, about 70 minutes. That is an estimate and has not been
-measured.
+A clean-clone `bash .ci/run` at commit c05a5f9, with an empty HOME and 5 jobs
+on an 8-core machine that two layout runs, a synthesis run and other builds
+shared, passed every stage in 2,630 s (43.8 minutes) and 11,338 processor
+seconds. The later commits change documents only. On a 2-core machine the run
+would take at least the processor seconds over two, about 94 minutes. That is
+an estimate and has not been measured, and the processor seconds of a run on a
+loaded machine are higher than on an idle one (8,454 at 1475c26 beside one
+layout).
 
 | Stage | Seconds | Processor seconds | Result |
 | --- | --- | --- | --- |
-| lint | 551 | 669 | every build of both blocks clean |
-| elab | 413 | 456 | every build of both blocks clean |
-| test | 1,420 | 4,540 | `153 passed, 0 failed` (113 of the register file, 37 of the rename engine and 3 integrated) |
-| coverage | 5 | 4 | register file lines 97.6%, branches 93.8%, 51 of 51 cover points, rename engine lines 100.0%, branches 98.9%, 13 of 13 cover points |
-| formal | 870 | 833 | `10 passed, 0 failed` (7 of the register file, 3 of the rename engine) |
-| mutants | 1,190 | 1,952 | 56 killed, 0 survived, 3 equivalent, 1 waived (30 live rows of each block) |
+| lint | 856 | 668 | every build of both blocks clean |
+| elab | 498 | 403 | every build of both blocks clean |
+| test | 2,621 | 6,568 | `153 passed, 0 failed` (113 of the register file, 37 of the rename engine and 3 integrated) |
+| coverage | 9 | 9 | register file lines 99.2%, branches 97.5%, 51 of 51 cover points, rename engine lines 100.0%, branches 100.0%, 13 of 13 cover points |
+| formal | 1,317 | 1,050 | `10 passed, 0 failed` (7 of the register file, 3 of the rename engine) |
+| mutants | 1,933 | 2,640 | 56 killed, 0 survived, 3 equivalent, 1 waived (30 live rows of each block) |
 
-The register file's lines and branches in that run include the width and
-latency functions of `rtl/pyr_defs.vh`, which run only at elaboration, and
-`pyr_carries`, which nothing called any more. Commit 5e43739 removes
-`pyr_carries`, and 85ed2da excludes the three functions. A second run at
-85ed2da with 8 jobs beside the same layout took 1,885 s and 9,104 processor
-seconds. Its coverage report gave the register file 100.0% of lines and 98.5%
-of branches, and every stage but mutants passed. Mutant m23 survived there,
-because on t1b4, with one thread, the fault (a thread taken from the wrong
-in-flight slot) changes only an out-of-range read at slot 0, whose value
-Verilator does not fix. Its row now runs on t2b8, whose two threads show the
-fault, and the run of that row alone at dbc061c killed it. The cache served
-119 of 1,450 compiles in both runs.
+The cache served 122 of 1,441 compiles.
 
 ## Coverage
 
@@ -363,12 +354,12 @@ them.
 
 | Unit (`make synth UNIT=`) | Without load, slew and uncertainty | Now | Worst path now |
 | --- | --- | --- | --- |
-| `pyr_sched`, wakeup-select loop | +1.9 ps (256,632 cells, 5cbcb1c) | UNIT_SCHED | UNIT_SCHED_PATH |
+| `pyr_sched`, wakeup-select loop | +1.9 ps (256,632 cells, 5cbcb1c) | not measured again | `last_flush_rob_reg` through the compare with the select-stage ids to `ar_dropped` (before) |
 | `pyr_sched_bind`, dispatch port binding | +76.0 ps (4,361 cells, 5cbcb1c) | +52.5 ps (4,153 cells, 3bf80c9) | `port_count` through the rank pick to `disp_port` |
 | `pyr_repair` | +78.7 ps (1,441 cells, af229b9) | +77.5 ps (1,405 cells, 6d83618) | `rd_conflict_any` to `wake_withdraw` |
 | `pyr_iq` | +12.0 ps (54,082 cells, da25f3b) | UNIT_IQ | UNIT_IQ_PATH |
 | `pyr_arb` | +282.6 ps (26,177 cells, af229b9) | +232.4 ps (26,837 cells, 6d83618) | `rd_conflict_read` register to its port |
-| `pyr_byp` | +258.8 ps (52,437 cells, d432633) | UNIT_BYP | UNIT_BYP_PATH |
+| `pyr_byp` | +258.8 ps (52,437 cells, d432633) | not measured again | a flight destination register to `wr_due` (before) |
 | `pyr_prf` | +295.2 ps (449,122 cells, 4e8ae36) | not measured again | `wr_valid` to a bank row register |
 | `pyr_bank_ram` | +319.1 ps (22,352 cells, d432633) | +269.1 ps (22,352 cells, 6d83618) | `read_addr` to `read_data` |
 | `pyr_arb_fill` | +372.7 ps (804 cells, d432633) | +297.3 ps (804 cells, 6d83618) | `s_flush_rob` to `fill_claim_valid` |
@@ -435,24 +426,19 @@ is about 140 ps long at the fast corner. The port delays are now counted from
 a register clock pin of the block, which follows the tree at each corner.
 
 `make pnr UNIT=<module>` lays out one unit at default size. Three units were
-laid out with the present constraints, and each passed with no DRC violation
-and no unrouted net. The RTL of each has not changed since the commit named.
+laid out with the port loads, slews and uncertainty at commit 6d83618, and
+each passed with no DRC violation and no unrouted net. The first figures of
+each row are from the earlier constraints, on the commit named there.
 
-| Unit (`make pnr UNIT=`) | Commit | Cells after routing | Cell area in core | Setup, hold at WC | Setup, hold at BC |
+| Unit (`make pnr UNIT=`) | Earlier constraints: setup, hold at WC and BC | Cells after routing | Cell area in core | Setup, hold at WC | Setup, hold at BC |
 | --- | --- | --- | --- | --- | --- |
-| `pyr_bank_ram` | 060119d | 21,328 | 2,751.3 um2 in 7,752.3 um2 | +18.1 ps, +35.8 ps | +295.4 ps, +14.5 ps |
-| `pyr_arb_fill` | 060119d | 875 | 140.3 um2 in 380.0 um2 | +318.4 ps, +50.1 ps | +460.6 ps, +43.2 ps |
-| `pyr_repair` | af229b9 | 1,864 | 226.7 um2 in 542.9 um2 | +65.5 ps, +12.3 ps | +169.5 ps, +9.6 ps |
+| `pyr_bank_ram` | +18.1, +35.8, +295.4, +14.5 ps (060119d) | BANK_CELLS | BANK_AREA | BANK_WC | BANK_BC |
+| `pyr_arb_fill` | +318.4, +50.1, +460.6, +43.2 ps (060119d) | 879 | 139.0 um2 in 371.6 um2 | +236.5 ps, +55.3 ps | +387.4 ps, +24.8 ps |
+| `pyr_repair` | +65.5, +12.3, +169.5, +9.6 ps (af229b9) | 1,970 | 237.6 um2 in 532.9 um2 | +28.5 ps, +39.5 ps | +126.9 ps, +6.8 ps |
 
-One bank takes 2,751.3 um2 of cells, so the sixteen banks of the default
-build take 44,021 um2 before their wiring is counted. The bank's WC setup
-slack after routing (+18.1 ps) is much lower than the +278.0 ps of its unit
-synthesis before placement, and the cause has not been traced. The layout of
-`pyr_repair` at d432633 missed setup at WC by 48.4 ps, from `rd_spec` through
-the load-miss match of the read stage to `rd_pass`, and registering that match
-a cycle ahead (af229b9) closed it. `pyr_arb` (26,177 cells) has not been laid
-out. The flow, its constraints and
-reports are in [syn/README.rst](syn/README.rst).
+BANK_TEXT The RTL of the three units has not changed since 6d83618. `pyr_arb`
+(26,837 cells) has not been laid out. The flow, its constraints and reports
+are in [syn/README.rst](syn/README.rst).
 
 ### Formal proofs
 
@@ -578,9 +564,13 @@ gives the outcome of every row.
 
 Timing is at the slow corner before placement, with the port loads, input
 slews and clock uncertainty of `syn/rename.sdc`. `make synth BLOCK=rename` of
-the full default build at commit REN_BLOCK_COMMIT gives REN_BLOCK_CELLS cells
-and a worst setup slack of REN_BLOCK_SLACK, against the aim of 260 ps.
-REN_BLOCK_TEXT At 6d83618, before the head group of `pyr_ren_out` was
+the full default build at commit 535776b gives 302,097 cells and a worst
+setup slack of +88.9 ps, against the aim of 260 ps. The worst paths are the
+one path from an input to an output, from `m_disp_ready` through the head
+group's AND-OR to `m_disp_valid`, which the port budgets give 260 ps less the
+setup uncertainty, so its slack can never reach the aim. Every other path has
+at least +368.5 ps, the worst of them from `s_flush_rob` into the count of the
+free list, which c688304 rewrote after that run. At 6d83618, before the head group of `pyr_ren_out` was
 registered for each thread, the same run gave 306,311 cells and +5.2 ps on
 that path (+110.0 ps at f4bef9b without the port loads, slews and
 uncertainty). Every other path had at least +400.9 ps, the worst of them from
@@ -677,8 +667,12 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   loads, slews and uncertainty, and the same path, from the registered flush
   id through the compare with the select-stage ROB ids to `ar_dropped`, had
   -59.8 ps at d432633 with the same logic. The 50 ps of setup uncertainty
-  alone would take it below zero. SCHED_NOW
-- UNITS_NOT_RUN
+  alone would take it below zero, and the unit has not been synthesized with
+  it.
+- `pyr_sched`, UNIT_IQ_LIST`pyr_byp` and `pyr_prf` have not been synthesized alone with the port
+  loads, slews and uncertainty, because each run takes from half an hour to
+  over an hour on a loaded machine. The full-block run at 6d83618 includes
+  them.
 - The full block has not been placed and routed at full size. It is laid out
   at a reduced size only (Layout above), because the full build is over
   800,000 cells. Of the units, `pyr_bank_ram`, `pyr_arb_fill` and `pyr_repair`
@@ -747,8 +741,8 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 
 ### Rename engine
 
-- Full-size timing meets the clock (`make synth BLOCK=rename`, REN_BLOCK_SLACK
-  before placement at REN_BLOCK_COMMIT) but not the aim of a 10% margin
+- Full-size timing meets the clock (`make synth BLOCK=rename`, +88.9 ps
+  before placement at 535776b) but not the aim of a 10% margin
   (260 ps). The miss is on the one path from an input to an output, from
   `m_disp_ready` through the head group's AND-OR to `m_disp_valid`, which the
   port budgets of `syn/rename.sdc` give 260 ps less the setup uncertainty in
