@@ -357,7 +357,7 @@ them.
 | `pyr_sched`, wakeup-select loop | +1.9 ps (256,632 cells, 5cbcb1c) | not measured again | `last_flush_rob_reg` through the compare with the select-stage ids to `ar_dropped` (before) |
 | `pyr_sched_bind`, dispatch port binding | +76.0 ps (4,361 cells, 5cbcb1c) | +52.5 ps (4,153 cells, 3bf80c9) | `port_count` through the rank pick to `disp_port` |
 | `pyr_repair` | +78.7 ps (1,441 cells, af229b9) | +77.5 ps (1,405 cells, 6d83618) | `rd_conflict_any` to `wake_withdraw` |
-| `pyr_iq` | +12.0 ps (54,082 cells, da25f3b) | UNIT_IQ | UNIT_IQ_PATH |
+| `pyr_iq` | +12.0 ps (54,082 cells, da25f3b) | -80.1 ps (54,595 cells, 6d83618) | `s_flush_rob` through the flush compare of the dispatch slots to `disp_write` |
 | `pyr_arb` | +282.6 ps (26,177 cells, af229b9) | +232.4 ps (26,837 cells, 6d83618) | `rd_conflict_read` register to its port |
 | `pyr_byp` | +258.8 ps (52,437 cells, d432633) | not measured again | a flight destination register to `wr_due` (before) |
 | `pyr_prf` | +295.2 ps (449,122 cells, 4e8ae36) | not measured again | `wr_valid` to a bank row register |
@@ -669,10 +669,16 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   -59.8 ps at d432633 with the same logic. The 50 ps of setup uncertainty
   alone would take it below zero, and the unit has not been synthesized with
   it.
-- `pyr_sched`, UNIT_IQ_LIST`pyr_byp` and `pyr_prf` have not been synthesized alone with the port
-  loads, slews and uncertainty, because each run takes from half an hour to
-  over an hour on a loaded machine. The full-block run at 6d83618 includes
-  them.
+- `pyr_iq` misses its unit budgets with the port loads, slews and
+  uncertainty (`make synth UNIT=pyr_iq`, -80.1 ps at 6d83618, +12.0 ps at
+  da25f3b without them), on `s_flush_rob` (an input at 0.30 of the period)
+  through the flush compare of the dispatch slots to `disp_write` (due at
+  0.55). No change has been tried yet. The full-block run at 6d83618 has no
+  negative slack.
+- `pyr_sched`, `pyr_byp` and `pyr_prf` have not been synthesized alone with
+  the port loads, slews and uncertainty, because each run takes from half an
+  hour to over an hour on a loaded machine. The full-block run at 6d83618
+  includes them.
 - The full block has not been placed and routed at full size. It is laid out
   at a reduced size only (Layout above), because the full build is over
   800,000 cells. Of the units, `pyr_bank_ram`, `pyr_arb_fill` and `pyr_repair`
