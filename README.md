@@ -20,9 +20,11 @@ commit f595050. Since then, timing work has changed the RTL of `pyr_arb`,
 two new signals between units got their budgets in `syn/unit.sdc`. The ports
 behave as in the release except in a flush cycle, where the port binding now
 counts the dispatch slots that the flush removes.
-The present RTL passes CI (Continuous integration below), but the reduced
-layout of `make pnr` has not been run on it, so it is not a release. The
-figures under Measured results are from the release runs unless they name
+The present RTL passes CI (Continuous integration below) and its reduced
+layout passes `make pnr` with the port loads, slews and uncertainty now in
+`syn/constraint.sdc` (Layout below). It is not yet named a release, because
+the unit layouts of the present constraints are not complete (Known issues).
+The figures under Measured results are from the release runs unless they name
 another commit.
 
 ```
@@ -396,34 +398,38 @@ port 0 to itself at latency 1, and ALU and loads share port 1. The full build
 is over 800,000 cells, far past the 40,000 that the flow lays out in
 reasonable time.
 
-At commit 81dcbb0 (the RTL and constraints of this release) `make pnr` passed
-in 55 minutes with `NUM_CORES=6`, while the CI run of this release shared the
-machine. Its detailed router peaked at 15.1 GB.
+At commit 6d83618, with the port loads, slews and uncertainty of
+`syn/constraint.sdc`, `make pnr` passed. The RTL of the register file has
+changed since only in the port binding of builds without a shared issue port
+(3bf80c9), which the reduced build does not elaborate. The run's route step
+was stopped once for memory, during the first pass of detailed routing, while
+the engine's layout shared the machine, and it was started again from the
+saved global route with the same flow settings. The detailed router then took
+109 minutes on 3 cores, with five passes (11,641 violations after the first),
+and peaked at 13.7 GB. The figures of release 1.0 (81dcbb0, without the port
+loads, slews and uncertainty) are given beside them.
 
-| Figure | Target | Result |
-| --- | --- | --- |
-| cells after synthesis | under 40,000 | 39,345 |
-| cells after routing, fill and tap cells apart | | 37,141 (83,476 fill and tap) |
-| cell area | | 5,594.4 um2 in a core of 15,837.5 um2 (35.3%) |
-| worst setup slack, slow corner (WC) | 0 ps or more | +336.4 ps |
-| worst hold slack, slow corner (WC) | 0 ps or more | +62.8 ps |
-| worst setup slack, fast corner (BC) | 0 ps or more | +439.6 ps |
-| worst hold slack, fast corner (BC) | 0 ps or more | +29.4 ps |
-| setup TNS at both corners | 0 ps | 0 ps |
-| DRC violations after detailed routing | 0 | 0 |
-| unrouted nets | 0 | 0 |
+| Figure | Target | 6d83618 | Release 1.0 |
+| --- | --- | --- | --- |
+| cells after synthesis | under 40,000 | 39,889 | 39,345 |
+| cells after routing, fill and tap cells apart | | 37,845 (83,855 fill and tap) | 37,141 (83,476 fill and tap) |
+| cell area | | 5,600.8 um2 in a core of 15,844.3 um2 (35.3%) | 5,594.4 um2 in a core of 15,837.5 um2 (35.3%) |
+| worst setup slack, slow corner (WC) | 0 ps or more | +222.7 ps | +336.4 ps |
+| worst hold slack, slow corner (WC) | 0 ps or more | +43.2 ps | +62.8 ps |
+| worst setup slack, fast corner (BC) | 0 ps or more | +352.4 ps | +439.6 ps |
+| worst hold slack, fast corner (BC) | 0 ps or more | +10.2 ps | +29.4 ps |
+| setup TNS at both corners | 0 ps | 0 ps | 0 ps |
+| DRC violations after detailed routing | 0 | 0 | 0 |
+| unrouted nets | 0 | 0 | 0 |
 
 The slack is from OpenSTA on parasitics extracted from the routed wires. The
 synthesized netlist passes both gate-level tests in Icarus with the ASAP7 cell
 models: `reset`, which starts from X and checks that every ready, valid and
 completion output is known after reset, and `directed`, a top-level program of
-13 micro-ops on two threads with a load hit and miss, a fill and a flush.
-
-The layout before it, at d73611f, routed with no DRC violation and no unrouted
-net but missed hold at the fast corner by 36 ps on the issue operands. Its constraints counted
-port delays from a virtual clock of one latency (280 ps), while the clock tree
-is about 140 ps long at the fast corner. The port delays are now counted from
-a register clock pin of the block, which follows the tree at each corner.
+13 micro-ops on two threads with a load hit and miss, a fill and a flush. The
+directed program now keeps at most 2^(R-1) - 1 micro-ops of a thread in
+flight, and it passed again on the netlist of 6d83618 (`syn/gate/run_gate.sh`
+run alone).
 
 `make pnr UNIT=<module>` lays out one unit at default size. Three units were
 laid out with the port loads, slews and uncertainty at commit 6d83618, and
