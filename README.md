@@ -431,18 +431,22 @@ directed program now keeps at most 2^(R-1) - 1 micro-ops of a thread in
 flight, and it passed again on the netlist of 6d83618 (`syn/gate/run_gate.sh`
 run alone).
 
-`make pnr UNIT=<module>` lays out one unit at default size. Three units were
+`make pnr UNIT=<module>` lays out one unit at default size. Two units were
 laid out with the port loads, slews and uncertainty at commit 6d83618, and
-each passed with no DRC violation and no unrouted net. The first figures of
-each row are from the earlier constraints, on the commit named there.
+both passed with no DRC violation and no unrouted net. The second column
+gives the figures with the earlier constraints, on the commit named there.
 
 | Unit (`make pnr UNIT=`) | Earlier constraints: setup, hold at WC and BC | Cells after routing | Cell area in core | Setup, hold at WC | Setup, hold at BC |
 | --- | --- | --- | --- | --- | --- |
-| `pyr_bank_ram` | +18.1, +35.8, +295.4, +14.5 ps (060119d) | BANK_CELLS | BANK_AREA | BANK_WC | BANK_BC |
+| `pyr_bank_ram` | +18.1, +35.8, +295.4, +14.5 ps (060119d) | not finished | 2,751.3 um2 in 7,752.3 um2 (060119d) | not finished | not finished |
 | `pyr_arb_fill` | +318.4, +50.1, +460.6, +43.2 ps (060119d) | 879 | 139.0 um2 in 371.6 um2 | +236.5 ps, +55.3 ps | +387.4 ps, +24.8 ps |
 | `pyr_repair` | +65.5, +12.3, +169.5, +9.6 ps (af229b9) | 1,970 | 237.6 um2 in 532.9 um2 | +28.5 ps, +39.5 ps | +126.9 ps, +6.8 ps |
 
-BANK_TEXT The RTL of the three units has not changed since 6d83618. `pyr_arb`
+The layout of `pyr_bank_ram` with the present constraints did not finish its
+detailed routing (10,418 violations after the first pass) before it was
+stopped. One bank takes 2,751.3 um2 of cells, so the sixteen banks of the
+default build take about 44,000 um2 before their wiring is counted. The RTL of
+the three units has not changed since 6d83618. `pyr_arb`
 (26,837 cells) has not been laid out. The flow, its constraints and reports
 are in [syn/README.rst](syn/README.rst).
 
@@ -687,9 +691,10 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   includes them.
 - The full block has not been placed and routed at full size. It is laid out
   at a reduced size only (Layout above), because the full build is over
-  800,000 cells. Of the units, `pyr_bank_ram`, `pyr_arb_fill` and `pyr_repair`
-  have been laid out at default size with the present constraints, and
-  `pyr_arb` has not.
+  800,000 cells. Of the units, `pyr_arb_fill` and `pyr_repair` have been laid
+  out at default size with the present constraints. The layout of
+  `pyr_bank_ram` with them has not finished, and `pyr_arb` has never been laid
+  out.
 - In a flush cycle the dispatch port binding still counts the lower slots and
   queue entries that the flush removes, so a surviving slot can be bound to a
   busier port than it needs. The binding does not wait for the flush compare,
