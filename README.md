@@ -526,15 +526,11 @@ bound and the environment's rules in every cycle.
 
 ### Coverage
 
-In the CI run at 07fd3f8, the coverage report of the engine counted 201
-lines and 102 branches over 18 ren_default and 4 ren_t1w2 runs and hit 198
-lines (98.5%), 99 branches (97.1%) and all 13 cover points. The misses were
-the width function of `rtl/pyr_ren_defs.vh`, which runs only at elaboration,
-and the clamp of `pyr_ren_free` for a group that asks for more tags than the
-free list holds, which the ready rule never lets happen. The width function is
-now excluded. On the same 22 tests run again with coverage, the report then
-counts 198 lines and 100 branches, hits every line and 99 branches, and misses
-only the clamp.
+In the CI run at c05a5f9, the coverage report of the engine counted 208
+lines and 104 branches in 12 files over 18 ren_default and 4 ren_t1w2 runs,
+and hit every one of them and all 13 cover points. The constant functions of
+`rtl/pyr_rename.v` and `rtl/pyr_ren_defs.vh`, which run only at elaboration,
+are excluded with their reasons (6 lines and 2 branches).
 
 ### Formal proofs
 
