@@ -40,8 +40,10 @@ work=$root/build/pnr/$top
 # flush, the alternating groups and the wait for the recovery push lanes, two
 # checkpoints keep both restore sources, and width 4 keeps the dependence and
 # rank logic of a wide group, which gives about 33,000 cells.
+pins=""
 if [ -z "$unit" ] && [ "$top" = pyr_rename ]; then
   params="THREADS 2 AREGS 16 PREGS 128 WIDTH 4 ROB_BITS 5 CKPTS 2 WR_LANES 4 OP_BITS 4"
+  pins=$root/syn/rename_pins.tcl
 fi
 
 # Default size of one unit
@@ -67,6 +69,9 @@ fi
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" PYR_ROOT="$root"
   PYR_FILE_LIST="$file_list" DESIGN_NAME="$top" DESIGN_NICKNAME="$top" FLOW_VARIANT=$variant NUM_CORES="$cores"
   VERILOG_TOP_PARAMS="$params" SDC_FILE="$sdc")
+if [ -n "$pins" ]; then
+  flow+=(IO_CONSTRAINTS="$pins")
+fi
 corners=$("${flow[@]}" -s print-CORNERS 2>/dev/null | sed -n 's/^CORNERS: //p')
 [ -n "$corners" ] || { echo "pnr: error: no CORNERS in the flow configuration" >&2; exit 1; }
 results=$work/results/asap7/$top/$variant
