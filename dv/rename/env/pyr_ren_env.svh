@@ -77,6 +77,9 @@ class pyr_ren_env;
   bit trace;
   bit finished;
 
+  // Test that presents inputs of its own
+  pyr_ren_test_base test;
+
   function new(pyr_ren_cfg cfg, virtual pyr_ren_tb_if vif);
     this.cfg = cfg;
     this.vif = vif;
@@ -235,7 +238,12 @@ class pyr_ren_env;
     for (int t = 0; t < cfg.threads; t++) begin
       if (sample.ready[t]) error($sformatf("s_ren_ready[%0d] high while rst is high", t));
     end
-    if (sample.shown > 0) error("m_disp_valid high while rst is high");
+    for (int p = 0; p < cfg.width; p++) begin
+      if (!shown.valid[p]) continue;
+      error($sformatf("m_disp_valid[%0d] high while rst is high, t%0d rob 0x%0h, m_disp_ready %0d",
+                      p, shown.thread[p], shown.rob[p], down_ready[shown.thread[p]]));
+      break;
+    end
   endfunction
 
   function void drive_group(pyr_ren_group g);
@@ -333,6 +341,9 @@ class pyr_ren_env;
         offered.done = 1;
       end
     end
+
+    // Inputs the test adds, which the models never see
+    if (test != null) test.add_inputs();
     if (trace) show_cycle();
 
     // Empty the models at the end of every reset cycle
@@ -515,6 +526,7 @@ class pyr_ren_env;
       finish();
       return;
     end
+    this.test = test;
     start();
     wait_reset_done();
     $display("[env] cycle %0d: reset done", cycle);

@@ -12,6 +12,12 @@ class pyr_ren_test_base;
   virtual task run();
   endtask
 
+  // Called in every cycle once the environment has driven its inputs, and in
+  // reset before the models are emptied. A test can add inputs here that the
+  // reference model must not apply.
+  virtual function void add_inputs();
+  endfunction
+
   function int now();
     return env.cycle;
   endfunction
