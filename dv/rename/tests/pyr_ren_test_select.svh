@@ -14,6 +14,10 @@ function automatic pyr_ren_test_base pyr_ren_create_test(string name, pyr_ren_en
       pyr_ren_test_reset_traffic test = new(env);
       return test;
     end
+    "reset_busy": begin
+      pyr_ren_test_reset_busy test = new(env);
+      return test;
+    end
     "ckpt_retake": begin
       pyr_ren_test_ckpt_retake test = new(env);
       return test;

@@ -132,6 +132,7 @@ endclass
 `include "pyr_ren_test_flush_commit_rename.svh"
 `include "pyr_ren_test_flush_nested.svh"
 `include "pyr_ren_test_flush_all_threads.svh"
+`include "pyr_ren_test_reset_busy.svh"
 
 // Directed renaming corner cases and protocol errors
 `include "pyr_ren_test_chain_one_reg.svh"
