@@ -90,14 +90,18 @@ class pyr_ren_test_reset_busy extends pyr_ren_test_directed;
 
   // Flush in the next cycle at a shown micro-op W or more entries from the
   // head, because a commit of that cycle must not pass it. The thread of the
-  // oldest group inside is spared to keep that group due.
+  // oldest group inside is spared to keep that group due, and a thread whose
+  // last walk may still run is left alone, because a second flush would leave
+  // the timing of both walks open.
   function bit flush_next();
     int oldest = (env.model.pending.size() > 0) ? env.model.pending[0].thread : -1;
     int removed = ((cfg.threads == 1) ? 5 : 2) * cfg.width;
     int threads[$];
     if (removed > cfg.in_flight_limit() - 1 - cfg.width)
       removed = cfg.in_flight_limit() - 1 - cfg.width;
-    for (int t = 0; t < cfg.threads; t++) if (t != oldest || cfg.threads == 1) threads.push_back(t);
+    for (int t = 0; t < cfg.threads; t++) begin
+      if ((t != oldest || cfg.threads == 1) && env.model.walk_until[t] <= now()) threads.push_back(t);
+    end
     threads.shuffle();
     foreach (threads[k]) begin
       int t = threads[k];
@@ -128,43 +132,86 @@ class pyr_ren_test_reset_busy extends pyr_ren_test_directed;
     return due && shown && (!strict || (lane && env.commit_count > 0));
   endfunction
 
+  // Commit and write a shown tag in the next cycle
+  function void commit_and_write();
+    int next = now() + 1;
+    int threads[$];
+    int tags[$];
+    for (int t = 0; t < cfg.threads; t++) threads.push_back(t);
+    threads.shuffle();
+    foreach (threads[k]) begin
+      int count = env.rob.committable(threads[k], next);
+      if (count == 0) continue;
+      void'(commit_at(next, threads[k], $urandom_range(count, 1)));
+      break;
+    end
+    for (int t = 0; t < cfg.threads; t++) begin
+      foreach (env.model.log[t][i]) begin
+        if (env.model.log[t][i].shown && env.model.log[t][i].dest_tag >= 0)
+          tags.push_back(env.model.log[t][i].dest_tag);
+      end
+    end
+    if (tags.size() > 0) write_at(next, tags[$urandom_range(tags.size() - 1)]);
+  endfunction
+
+  // Reset now (1), flush again (-1) or wait (0). Until a reset has met a
+  // walk, a reset without a stall must fall inside one. Otherwise a reset
+  // waits up to 30 cycles for a commit and a written lane.
+  function int choose_reset(int start, bit retry);
+    bit in_walk = now() + 1 <= walk_last;
+    if (busy(1) && (in_walk || !retry)) return 1;
+    if (retry && busy(0) && now() + 1 == walk_last) return 1;
+    if (retry && !in_walk) return -1;
+    if (busy(0) && now() - start >= 30) return 1;
+    return 0;
+  endfunction
+
   // Random flushes stay off here, because a second flush of the thread
   // leaves the timing of its walk open
   task prepare(output bit ok);
     bit hold = number % 2 == 0;
     int limit = now() + 1000;
+    int retry_until = now() + 500;
+    int choice = -1;
     int start;
     string consumer = "ready";
-    flush_cycle = -10;
     random_flushes(0);
     env.down.mode = env.down.ALWAYS;
     env.rob.commit_percent = hold ? 30 : 60;
     env.front.offer_percent = 100;
 
-    // Flush, then stall the consumer on every second reset
-    while (!flush_next() && now() < limit) wait_cycles(1);
-    if (hold) begin
-      for (int t = 0; t < cfg.threads; t++) down_force(t, 0);
-      consumer = "stalled";
-    end
-    wait_cycles(1);
-    check(now() == flush_cycle && env.flush_now, $sformatf(
-          "reset %0d: the flush before reset was not taken", number));
-    wait_cycles(hold ? 5 : 1);
+    // Flush, then wait for the cycle before reset
+    while (choice < 0 && now() < limit) begin
+      flush_cycle = -10;
+      while (!flush_next() && now() < limit) wait_cycles(1);
 
-    // Wait for a commit and a written lane unless the walk would end first
-    start = now();
-    while (now() < limit) begin
-      if (busy(1) || (busy(0) && (now() + 1 == walk_last || now() - start >= 30))) break;
-      if (now() == flush_cycle + 20) begin
-        for (int t = 0; t < cfg.threads; t++) down_force(t, -1);
-        consumer = "stalled for 20 cycles, then ready";
+      // Stall the consumer on every second reset
+      if (hold) begin
+        for (int t = 0; t < cfg.threads; t++) down_force(t, 0);
+        consumer = "stalled";
       end
       wait_cycles(1);
+      check(now() == flush_cycle && env.flush_now, $sformatf(
+            "reset %0d: the flush before reset was not taken", number));
+      wait_cycles(hold ? 5 : 1);
+
+      // Commit and write in every cycle of the wait
+      start = now();
+      choice = 0;
+      while (choice == 0 && now() < limit) begin
+        choice = choose_reset(start, !hold && resets_with_walk == 0 && now() < retry_until);
+        if (choice != 0) break;
+        if (now() == flush_cycle + 20) begin
+          for (int t = 0; t < cfg.threads; t++) down_force(t, -1);
+          consumer = "stalled for 20 cycles, then ready";
+        end
+        commit_and_write();
+        wait_cycles(1);
+      end
     end
     for (int t = 0; t < cfg.threads; t++) down_force(t, -1);
 
-    ok = now() < limit && busy(0);
+    ok = choice > 0 && busy(0);
     if (!ok) begin
       fail($sformatf("reset %0d: no flush or no group due within 1000 cycles", number));
       return;
