@@ -34,6 +34,11 @@ crossing 0.15 {rd_src0_valid rd_src0_tag rd_src1_valid rd_src1_tag rd_dest_valid
 crossing 0.15 {rd_spec rd_spec_self rd_conflict_read rd_conflict_write rd_conflict_any}
 crossing 0.15 {rd_bank_read_en rd_bank_read_row rd_slot_read rd_slot_port}
 
+# Bank read address
+# pyr_prf hands each bank its slice of rd_bank_read_row as read_addr with no
+# logic between, so a bank run takes the read stage's arrival.
+crossing 0.15 {read_addr}
+
 # Repair to the wakeup-select loop
 # Kills, withdrawals and resolutions come from registered state through a few
 # gates, because each of them gates this cycle's wakeup and select.
