@@ -621,34 +621,38 @@ threads with in-group dependences, checkpoint requests and a checkpoint miss,
 a stalled consumer, a flush with recovery and ROB id wrap, checked against a
 model of the interface in the testbench.
 
-At commit 6d83618, with the port loads, slews and uncertainty of
-`syn/rename.sdc`, `make pnr BLOCK=rename` routed the engine with no DRC
-violation and no unrouted net, but it failed on setup at the slow corner. Its
-route step took 125 minutes on 4 cores of a machine shared with other layouts,
-and the detailed router needed seven passes (15,538 violations after the
-first) and peaked at 12.0 GB.
+At commit 39cdb8b, with the port loads, slews and uncertainty of
+`syn/rename.sdc`, `make pnr BLOCK=rename` passed. The RTL is that of c05a5f9,
+with the restructured `pyr_ren_dep`, `pyr_ren_free` and `pyr_ren_out`. The
+layout keeps `rst`, `m_disp_ready` and `m_disp_valid` side by side on one edge
+(`syn/rename_pins.tcl`). Its route step took 115 minutes on 4 cores of a
+machine shared with another layout, and the detailed router needed six passes
+(14,717 violations after the first) and peaked at 11.1 GB. The figures of the
+first finished layout (6d83618, pins placed by the flow alone) are given
+beside them.
 
-| Figure | Target | Result |
-| --- | --- | --- |
-| cells after synthesis | under 40,000 | 33,504 |
-| cells after routing, fill and tap cells apart | | 30,920 (67,229 fill and tap) |
-| cell area | | 4,171.6 um2 in a core of 12,141.2 um2 (34.4%) |
-| worst setup slack, slow corner (WC) | 0 ps or more | -20.6 ps (TNS -76.2 ps) |
-| worst hold slack, slow corner (WC) | 0 ps or more | +74.4 ps |
-| worst setup slack, fast corner (BC) | 0 ps or more | +66.8 ps |
-| worst hold slack, fast corner (BC) | 0 ps or more | +24.2 ps |
-| DRC violations after detailed routing | 0 | 0 |
-| unrouted nets | 0 | 0 |
+| Figure | Target | 39cdb8b | 6d83618 |
+| --- | --- | --- | --- |
+| cells after synthesis | under 40,000 | 32,757 | 33,504 |
+| cells after routing, fill and tap cells apart | | 30,500 (66,173 fill and tap) | 30,920 (67,229 fill and tap) |
+| cell area | | 4,145.3 um2 in a core of 12,022.5 um2 (34.5%) | 4,171.6 um2 in a core of 12,141.2 um2 (34.4%) |
+| worst setup slack, slow corner (WC) | 0 ps or more | +23.8 ps | -20.6 ps (TNS -76.2 ps) |
+| worst hold slack, slow corner (WC) | 0 ps or more | +67.5 ps | +74.4 ps |
+| worst setup slack, fast corner (BC) | 0 ps or more | +117.1 ps | +66.8 ps |
+| worst hold slack, fast corner (BC) | 0 ps or more | +18.1 ps | +24.2 ps |
+| setup TNS at both corners | 0 ps | 0 ps | -76.2 ps at WC |
+| DRC violations after detailed routing | 0 | 0 | 0 |
+| unrouted nets | 0 | 0 | 0 |
 
-The four failing endpoints are the bits of `m_disp_valid`, on the path from
-`rst` through its input buffer, one buffer of the reset tree and the reset
-gate of `pyr_ren_out`. `rst` arrives at 0.20 of the period and `m_disp_valid`
-is due at 0.30, so the path has 260 ps less the setup uncertainty, and the two
-buffers of the reset tree take about 115 ps of it. The next output,
-`s_ren_ready`, has +81.4 ps. Both gate-level checks passed on the netlist of
-that run, and on the netlist of the same reduced build synthesized at
-c05a5f9 (32,757 cells), whose `pyr_ren_dep`, `pyr_ren_free` and `pyr_ren_out`
-have been restructured since. That RTL has not been laid out.
+The worst path at 39cdb8b runs from `m_disp_ready` through the head group's
+AND-OR to `m_disp_valid`, and the path from `rst` through the reset gate to
+`m_disp_valid` has +39.2 ps (OpenSTA on the routed parasitics). Both inputs
+arrive at 0.20 of the period and `m_disp_valid` is due at 0.30, so each path
+has 260 ps less the setup uncertainty. At 6d83618 the flow placed `rst` away
+from the dispatch pins. Its wires and a buffer of the reset tree then took
+about 85 ps of the path, and the layout missed on the four bits of
+`m_disp_valid`. Both gate-level checks passed on the netlist of the 39cdb8b
+run.
 
 ## Known issues
 
@@ -779,13 +783,13 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   path from `m_disp_ready` through `m_disp_valid` to the register file's
   `s_disp_valid` (due at 0.30) cannot meet both. The two blocks have not been
   synthesized together.
-- The reduced layout of the engine (`make pnr BLOCK=rename` at 6d83618) routes
-  with no DRC violation or unrouted net but misses setup at the slow corner by
-  20.6 ps, on `rst` through the reset tree and the reset gate to
-  `m_disp_valid`. The interface keeps `m_disp_valid` low in every cycle of
-  reset, so the gate stays, and the flow buffers `rst` for its fanout before
-  it repairs timing. The restructured RTL of `pyr_ren_out`, `pyr_ren_dep` and
-  `pyr_ren_free` (c05a5f9) has not been laid out.
+- The reduced layout of the engine passes with only +23.8 ps of setup slack
+  at the slow corner (`make pnr BLOCK=rename` at 39cdb8b), on the two paths
+  from an input to `m_disp_valid`, which have 0.10 of the period less the
+  setup uncertainty. The first layout, with `rst` placed by the flow, missed
+  by 20.6 ps on the reset path, so the margin rests on the pin group of
+  `syn/rename_pins.tcl`. The flow's repair stops at 10 ps of slack and leaves
+  the smallest output buffer (about 57 ps into the 10 fF load) on each bit.
 - The formal tag properties (`tag_conserved`, `tag_taken`, `tag_push_free`,
   `tag_push_twice`) are proved to depth 9 only, which reaches the first
   release-walk and commit pushes but no wrap of the free list or the ROB ids.
