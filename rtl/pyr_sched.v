@@ -145,7 +145,8 @@ module pyr_sched #(
   localparam PICK_SPEC = PICK_TWO_BEAT + 1;
   localparam PICK_ENTRY = PICK_SPEC + SPEC_BITS;
   localparam PICK_DUE = PICK_ENTRY + ENTRY_BITS;
-  localparam PICK_BITS = PICK_DUE + DUE_BITS;
+  localparam PICK_FLUSH = PICK_DUE + DUE_BITS;
+  localparam PICK_BITS = PICK_FLUSH + 1;
 
   // Cycles from select to broadcast
   function [DUE_BITS-1:0] due_of;
@@ -401,45 +402,17 @@ module pyr_sched #(
       .src_spec(src_spec)
   );
 
-  // Find the issue group that the last cycle's flush removes
+  // Keep the issue group's fields
   reg [ISSUE_WIDTH-1:0] ar_valid_reg;
   reg [ISSUE_WIDTH*THREAD_BITS-1:0] ar_thread_reg;
   reg [ISSUE_WIDTH*ROB_BITS-1:0] ar_rob_reg;
   reg [ISSUE_WIDTH*DUE_BITS-1:0] ar_due_reg;
-  wire [ISSUE_WIDTH-1:0] ar_removed;
+  reg [ISSUE_WIDTH-1:0] ar_removed_reg;
 
-  pyr_flush #(
-      .THREADS(THREADS),
-      .PREGS(PREGS),
-      .BANKS(BANKS),
-      .READ_PORTS(READ_PORTS),
-      .WRITE_PORTS(WRITE_PORTS),
-      .ISSUE_WIDTH(ISSUE_WIDTH),
-      .DATA_BITS(DATA_BITS),
-      .IQ_ENTRIES(IQ_ENTRIES),
-      .IQ_THREAD_CAP(IQ_THREAD_CAP),
-      .LAT_ALU(LAT_ALU),
-      .LAT_MUL(LAT_MUL),
-      .LAT_LOAD(LAT_LOAD),
-      .BYPASS_SKIP(BYPASS_SKIP),
-      .READ_SHARE(READ_SHARE),
-      .PORT_CLASSES(PORT_CLASSES),
-      .ROB_BITS(ROB_BITS),
-      .OP_BITS(OP_BITS),
-      .GUARD_KILLS(GUARD_KILLS),
-      .GUARD_WAIT(GUARD_WAIT),
-      .ITEMS(ISSUE_WIDTH)
-  ) u_ar_flush (
-      .flush_valid(last_flush_valid_reg),
-      .flush_thread(last_flush_thread_reg),
-      .flush_rob(last_flush_rob_reg),
-      .item_thread(ar_thread_reg),
-      .item_rob(ar_rob_reg),
-      .item_flush(ar_removed)
-  );
-
-  // Share it with the repair, which drops these micro-ops in arbitration
-  assign ar_dropped = ar_valid_reg & ar_removed;
+  // Drop micro-ops removed by the flush of their select cycle
+  // The pick carries each entry's compare with that flush, so the drop that
+  // the repair applies in arbitration starts at a register.
+  assign ar_dropped = ar_valid_reg & ar_removed_reg;
 
   // Port limits from earlier selections. A micro-op dropped in arbitration
   // gives back its result cycle and second read beat at once, or its port
@@ -609,6 +582,7 @@ module pyr_sched #(
       localparam [ENTRY_BITS-1:0] ENTRY = e;
 
       assign payload[e*PICK_BITS+:PICK_BITS] = {
+        entry_flush[e],
         entry_due[e*DUE_BITS+:DUE_BITS],
         ENTRY,
         src_spec[2*e*SPEC_BITS+:SPEC_BITS] | src_spec[(2*e+1)*SPEC_BITS+:SPEC_BITS],
@@ -654,6 +628,7 @@ module pyr_sched #(
   wire [ISSUE_WIDTH-1:0] pick_two_beat;
   wire [ISSUE_WIDTH*ENTRY_BITS-1:0] pick_entry;
   wire [ISSUE_WIDTH*SPEC_BITS-1:0] pick_self;
+  wire [ISSUE_WIDTH-1:0] pick_flush;
 
   generate
     for (p = 0; p < ISSUE_WIDTH; p = p + 1) begin : g_pick
@@ -674,6 +649,7 @@ module pyr_sched #(
       assign sel_spec[p*SPEC_BITS+:SPEC_BITS] = fields[PICK_SPEC+:SPEC_BITS] & ~spec_hit;
       assign pick_entry[p*ENTRY_BITS+:ENTRY_BITS] = fields[PICK_ENTRY+:ENTRY_BITS];
       assign sel_due[p*DUE_BITS+:DUE_BITS] = fields[PICK_DUE+:DUE_BITS];
+      assign pick_flush[p] = fields[PICK_FLUSH];
       assign sel_valid[p] = sel_any[p] & fields[PICK_DEST_VALID];
       assign sel_late_set[p] = late_set_of(fields[PICK_CLASS+:CLASS_BITS]);
 
@@ -774,6 +750,7 @@ module pyr_sched #(
     ar_spec_self_reg <= pick_self;
     ar_older_reg <= group_older;
     ar_due_reg <= sel_due;
+    ar_removed_reg <= pick_flush;
   end
 
   assign ar_valid = ar_valid_reg;

@@ -43,6 +43,9 @@ bind pyr_top pyr_progress_chk #(`PYR_CHECK_PARAMS) u_progress_chk (.*);
 // Progress guard inputs, span and bound, counting a flush as leaving
 bind pyr_sched pyr_guard_chk #(`PYR_CHECK_PARAMS) u_guard_chk (.*);
 
+// Issue group members removed by the flush of their select cycle
+bind pyr_sched pyr_drop_chk #(`PYR_CHECK_PARAMS) u_drop_chk (.*);
+
 // One producer per port in each cycle of the bypass skip compare
 bind pyr_byp pyr_byp_chk #(`PYR_BYP_CHECK_PARAMS) u_byp_chk (.*);
 

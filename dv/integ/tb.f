@@ -21,6 +21,7 @@ dv/coverage/pyr_cover.vlt
 dv/checkers/pyr_bank_read_chk.sv
 dv/checkers/pyr_bank_write_chk.sv
 dv/checkers/pyr_byp_chk.sv
+dv/checkers/pyr_drop_chk.sv
 dv/checkers/pyr_fill_chk.sv
 dv/checkers/pyr_guard_chk.sv
 dv/checkers/pyr_progress_chk.sv
