@@ -1,5 +1,7 @@
 +incdir+rtl
 rtl/pyr_flush.v
+rtl/pyr_iq_free.v
+rtl/pyr_iq_slot.v
 rtl/pyr_bank_ram.v
 rtl/pyr_prf.v
 rtl/pyr_iq.v

@@ -83,7 +83,6 @@ module pyr_iq #(
   localparam [OCCUPANCY_BITS-1:0] READY_FREE = ISSUE_WIDTH[OCCUPANCY_BITS-1:0];
   localparam SORT_BITS = pyr_index_bits(ISSUE_WIDTH);
   localparam SORT_WIDTH = 1 << SORT_BITS;
-  localparam PREFIX_LEVELS = $clog2(IQ_ENTRIES);
 
   // Payload fields, packed per slot and per entry
   localparam THREAD_AT = 0;
@@ -99,28 +98,6 @@ module pyr_iq #(
   localparam PORT_AT = DEST_TAG_AT + TAG_BITS;
   localparam TWO_BEAT_AT = PORT_AT + PORT_BITS;
   localparam PAYLOAD_BITS = TWO_BEAT_AT + 1;
-
-  // Add two counts held as thermometer codes, saturating at W
-  //
-  // Bit x of a count is set when the count is at least x + 1.
-  function [ISSUE_WIDTH-1:0] add_counts;
-    input [ISSUE_WIDTH-1:0] left;
-    input [ISSUE_WIDTH-1:0] right;
-    integer total;
-    integer part;
-    reg left_reaches;
-    reg right_reaches;
-    begin
-      for (total = 1; total <= ISSUE_WIDTH; total = total + 1) begin
-        add_counts[total-1] = 1'b0;
-        for (part = 0; part <= total; part = part + 1) begin
-          left_reaches = (part == 0) ? 1'b1 : left[part-1];
-          right_reaches = (part == total) ? 1'b1 : right[total-part-1];
-          add_counts[total-1] = add_counts[total-1] | (left_reaches & right_reaches);
-        end
-      end
-    end
-  endfunction
 
   // Count the set bits of a slot vector as a thermometer code
   //
@@ -157,20 +134,6 @@ module pyr_iq #(
       end
       for (value = 0; value < ISSUE_WIDTH; value = value + 1) begin
         count_at_least[value] = sorted[SORT_WIDTH-1-value];
-      end
-    end
-  endfunction
-
-  // Count the set bits of a slot vector as a one-hot value, up to W - 1
-  function [ISSUE_WIDTH-1:0] count_onehot;
-    input [ISSUE_WIDTH-1:0] bits;
-    reg [ISSUE_WIDTH-1:0] reaches;
-    integer value;
-    begin
-      reaches = count_at_least(bits);
-      count_onehot[0] = ~reaches[0];
-      for (value = 1; value < ISSUE_WIDTH; value = value + 1) begin
-        count_onehot[value] = reaches[value-1] & ~reaches[value];
       end
     end
   endfunction
@@ -215,20 +178,6 @@ module pyr_iq #(
     end
   endfunction
 
-  // Index of the set bit of a one-hot entry vector
-  function [ENTRY_BITS-1:0] entry_index;
-    input [IQ_ENTRIES-1:0] onehot;
-    integer k;
-    begin
-      entry_index = {ENTRY_BITS{1'b0}};
-      for (k = 0; k < IQ_ENTRIES; k = k + 1) begin
-        if (onehot[k]) begin
-          entry_index = entry_index | k[ENTRY_BITS-1:0];
-        end
-      end
-    end
-  endfunction
-
   reg [IQ_ENTRIES-1:0] valid_reg;
   reg [IQ_ENTRIES-1:0] window_reg;
   reg [IQ_ENTRIES-1:0] flushed_reg;
@@ -248,60 +197,18 @@ module pyr_iq #(
 
   // Rank the free entries from registered state
   //
-  // A prefix network counts the free entries below each entry, up to W, so
-  // that the k-th free entry of every k is known before the slots arrive.
-  // Level t adds the count of the entries 2^(t-1) further down.
-  wire [IQ_ENTRIES-1:0] free = ~valid_reg;
-  wire [IQ_ENTRIES*ISSUE_WIDTH-1:0] free_below;
-
-  generate
-    for (t = 0; t <= PREFIX_LEVELS; t = t + 1) begin : g_prefix
-      localparam SPAN = (t > 0) ? (1 << (t - 1)) : 0;
-      wire [IQ_ENTRIES*ISSUE_WIDTH-1:0] below;
-
-      for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_entry
-        if (t == 0) begin : g_start
-          assign below[e*ISSUE_WIDTH+:ISSUE_WIDTH] = {
-            {(ISSUE_WIDTH - 1) {1'b0}}, (e > 0) && free[(e>0)?e-1 : 0]
-          };
-        end else if (e >= SPAN) begin : g_add
-          assign below[e*ISSUE_WIDTH+:ISSUE_WIDTH] = add_counts(
-              g_prefix[t-1].below[e*ISSUE_WIDTH+:ISSUE_WIDTH],
-              g_prefix[t-1].below[(e-SPAN)*ISSUE_WIDTH+:ISSUE_WIDTH]
-          );
-        end else begin : g_keep
-          assign below[e*ISSUE_WIDTH+:ISSUE_WIDTH] = g_prefix[t-1].below[e*ISSUE_WIDTH+:ISSUE_WIDTH];
-        end
-      end
-    end
-  endgenerate
-
-  assign free_below = g_prefix[PREFIX_LEVELS].below;
-
-  // Mark the k-th free entry of every k
+  // The ranking and the slot placement below are modules that synthesis
+  // keeps (keep_hierarchy), so each is mapped for its own depth. Synthesis
+  // sees the period and not the unit budgets. With both flattened into the
+  // queue it took the slots and the flush, due at 0.30 of the period, for as
+  // early as the entry state, and it built the slot ranks and the flush
+  // compare as long chains behind the ranking, late for the 0.55 budget of
+  // disp_write.
   wire [ISSUE_WIDTH*IQ_ENTRIES-1:0] kth_free;
   wire [ISSUE_WIDTH*ENTRY_BITS-1:0] kth_entry;
   wire [ISSUE_WIDTH-1:0] kth_exists;
 
-  generate
-    for (e = 0; e < IQ_ENTRIES; e = e + 1) begin : g_free_rank
-      wire [ISSUE_WIDTH:0] reaches = {free_below[e*ISSUE_WIDTH+:ISSUE_WIDTH], 1'b1};
-
-      for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_rank
-        assign kth_free[k*IQ_ENTRIES+e] = free[e] & reaches[k] & ~reaches[k+1];
-      end
-    end
-
-    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_kth
-      assign kth_entry[k*ENTRY_BITS+:ENTRY_BITS] = entry_index(kth_free[k*IQ_ENTRIES+:IQ_ENTRIES]);
-      assign kth_exists[k] = |kth_free[k*IQ_ENTRIES+:IQ_ENTRIES];
-    end
-  endgenerate
-
-  // Drop slots that this cycle's flush removes
-  wire [ISSUE_WIDTH-1:0] slot_flush;
-
-  pyr_flush #(
+  pyr_iq_free #(
       .THREADS(THREADS),
       .PREGS(PREGS),
       .BANKS(BANKS),
@@ -320,42 +227,60 @@ module pyr_iq #(
       .ROB_BITS(ROB_BITS),
       .OP_BITS(OP_BITS),
       .GUARD_KILLS(GUARD_KILLS),
-      .GUARD_WAIT(GUARD_WAIT),
-      .ITEMS(ISSUE_WIDTH)
-  ) u_slot_flush (
+      .GUARD_WAIT(GUARD_WAIT)
+  ) u_free (
+      .free(~valid_reg),
+      .kth_free(kth_free),
+      .kth_entry(kth_entry),
+      .kth_exists(kth_exists)
+  );
+
+  // Place the dispatch slots and drop those that this cycle's flush removes
+  wire [ISSUE_WIDTH*ISSUE_WIDTH-1:0] slot_rank;
+  wire [ISSUE_WIDTH-1:0] slot_flush;
+
+  pyr_iq_slot #(
+      .THREADS(THREADS),
+      .PREGS(PREGS),
+      .BANKS(BANKS),
+      .READ_PORTS(READ_PORTS),
+      .WRITE_PORTS(WRITE_PORTS),
+      .ISSUE_WIDTH(ISSUE_WIDTH),
+      .DATA_BITS(DATA_BITS),
+      .IQ_ENTRIES(IQ_ENTRIES),
+      .IQ_THREAD_CAP(IQ_THREAD_CAP),
+      .LAT_ALU(LAT_ALU),
+      .LAT_MUL(LAT_MUL),
+      .LAT_LOAD(LAT_LOAD),
+      .BYPASS_SKIP(BYPASS_SKIP),
+      .READ_SHARE(READ_SHARE),
+      .PORT_CLASSES(PORT_CLASSES),
+      .ROB_BITS(ROB_BITS),
+      .OP_BITS(OP_BITS),
+      .GUARD_KILLS(GUARD_KILLS),
+      .GUARD_WAIT(GUARD_WAIT)
+  ) u_slot (
+      .slot_valid(s_disp_valid),
+      .slot_thread(s_disp_thread),
+      .slot_rob(s_disp_rob),
       .flush_valid(s_flush_valid),
       .flush_thread(s_flush_thread),
       .flush_rob(s_flush_rob),
-      .item_thread(s_disp_thread),
-      .item_rob(s_disp_rob),
-      .item_flush(slot_flush)
+      .kth_entry(kth_entry),
+      .kth_exists(kth_exists),
+      .slot_rank(slot_rank),
+      .slot_flush(slot_flush),
+      .slot_write(disp_write),
+      .slot_entry(disp_entry)
   );
 
-  // Give the k-th valid slot the k-th free entry
-  //
-  // A flushed slot keeps its place in the count, so the entries of the
-  // other slots do not wait for the flush compare.
-  wire [ ISSUE_WIDTH*ISSUE_WIDTH-1:0] kth_slot;
+  // Pack the payload of every slot
+  wire [ISSUE_WIDTH*ISSUE_WIDTH-1:0] kth_slot;
   wire [ISSUE_WIDTH*PAYLOAD_BITS-1:0] slot_payload;
 
   generate
     for (s = 0; s < ISSUE_WIDTH; s = s + 1) begin : g_slot
-      wire [ISSUE_WIDTH-1:0] lower = s_disp_valid & ((1 << s) - 1);
-      wire [ISSUE_WIDTH-1:0] rank = count_onehot(lower);
-
-      assign disp_write[s] = s_disp_valid[s] & ~slot_flush[s] & |(rank & kth_exists);
-
-      reg [ENTRY_BITS-1:0] entry;
-      integer r;
-
-      always @(*) begin
-        entry = {ENTRY_BITS{1'b0}};
-        for (r = 0; r < ISSUE_WIDTH; r = r + 1) begin
-          entry = entry | ({ENTRY_BITS{rank[r]}} & kth_entry[r*ENTRY_BITS+:ENTRY_BITS]);
-        end
-      end
-
-      assign disp_entry[s*ENTRY_BITS+:ENTRY_BITS] = entry;
+      wire [ISSUE_WIDTH-1:0] rank = slot_rank[s*ISSUE_WIDTH+:ISSUE_WIDTH];
 
       for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_rank
         assign kth_slot[k*ISSUE_WIDTH+s] = s_disp_valid[s] & rank[k];
