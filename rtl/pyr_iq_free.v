@@ -118,11 +118,11 @@ module pyr_iq_free #(
     end
   endgenerate
 
-  // Count every free entry from the top of the prefix
-  //
-  // The k-th free entry exists when at least k + 1 entries are free. Taking
-  // that from the count is shallower than an OR over every entry.
-  assign kth_exists = add_counts(free_below[(IQ_ENTRIES-1)*ISSUE_WIDTH+:ISSUE_WIDTH],
-                                 {{(ISSUE_WIDTH - 1) {1'b0}}, free[IQ_ENTRIES-1]});
+  // Flag every k that has a k-th free entry
+  generate
+    for (k = 0; k < ISSUE_WIDTH; k = k + 1) begin : g_exists
+      assign kth_exists[k] = |kth_free[k*IQ_ENTRIES+:IQ_ENTRIES];
+    end
+  endgenerate
 
 endmodule
