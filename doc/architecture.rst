@@ -65,10 +65,15 @@ Units
      - Contents
    * - ``pyr_iq``
      - entry allocation, payload storage, per-thread occupancy and caps,
-       per-port queued counts, registered dispatch ready, entry states
+       per-port queued counts, registered dispatch ready, entry states, with
+       these submodules:
+
+       * ``pyr_iq_free``, ranking of the free entries
+       * ``pyr_iq_slot``, placement of the dispatch slots in free entries and
+         their flush compare
    * - ``pyr_sched``
-     - request, select, issue-group register and the registered flush
-       compare, with these submodules:
+     - request, select, issue-group register with the flush drop of its
+       members, with these submodules:
 
        * ``pyr_sched_bind``, dispatch port binding and two-beat decision
        * ``pyr_sched_wake``, source ready bits and wake records
@@ -373,11 +378,11 @@ Flushes in arbitration
 
 A micro-op of a flushed thread can meet the flush in arbitration in two ways.
 One selected in the flush cycle enters the issue-group register and is dropped
-in the next cycle. ``pyr_sched`` compares the issue group with its registered
-copy of the flush, which it also uses for its pending broadcasts, and passes
-the result to ``pyr_repair`` as ``ar_dropped``. This is the block's only
-compare against the registered flush, and both operands are registers of
-``pyr_sched``, so it starts at the clock edge. ``pyr_repair`` sets both
+in the next cycle. The select picks each entry's ``entry_flush``, the queue's
+compare of that entry with the flush of the cycle, along with its other fields,
+and the issue-group register keeps it. ``pyr_sched`` passes it to
+``pyr_repair`` as ``ar_dropped`` through one AND with the group's valid bits,
+so the signal starts at the clock edge. ``pyr_repair`` sets both
 ``ar_flush`` and ``ar_kill`` for a dropped micro-op, so it takes no read port
 or write slot and causes no kill. One that is already in arbitration when the
 flush arrives is removed in that cycle, but it still counts in that cycle's

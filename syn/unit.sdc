@@ -52,10 +52,9 @@ crossing 0.25 {rd_kill rd_pass wake_withdraw bcast_cancel spec_hit spec_miss}
 # and the match ends at about 0.75 in make synth UNIT=pyr_repair.
 crossing 0.70 {rd_spec_next}
 
-# The arbitration kill also carries ar_dropped, the scheduler's compare of the
-# issue group with its registered copy of the last cycle's flush. That compare
-# follows a flop like any registered crossing (0.20), and one OR in pyr_repair
-# puts ar_kill at 0.30.
+# The arbitration kill also carries ar_dropped, the flush drop bits of the
+# issue-group register after one AND with the group's valid bits. It is held to
+# a registered crossing (0.20), and one OR in pyr_repair puts ar_kill at 0.30.
 crossing 0.20 {ar_dropped}
 crossing 0.30 {ar_kill}
 

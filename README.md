@@ -359,10 +359,10 @@ them.
 | `pyr_sched`, wakeup-select loop | +1.9 ps (256,632 cells, 5cbcb1c) | not measured again | `last_flush_rob_reg` through the compare with the select-stage ids to `ar_dropped` (before) |
 | `pyr_sched_bind`, dispatch port binding | +76.0 ps (4,361 cells, 5cbcb1c) | +52.5 ps (4,153 cells, 3bf80c9) | `port_count` through the rank pick to `disp_port` |
 | `pyr_repair` | +78.7 ps (1,441 cells, af229b9) | +77.5 ps (1,405 cells, 6d83618) | `rd_conflict_any` to `wake_withdraw` |
-| `pyr_iq` | +12.0 ps (54,082 cells, da25f3b) | -80.1 ps (54,595 cells, 6d83618) | `s_flush_rob` through the flush compare of the dispatch slots to `disp_write` |
+| `pyr_iq` | +12.0 ps (54,082 cells, da25f3b) | +77.6 ps (56,543 cells, 76ec57b) | an entry valid register through the free ranking and the slot placement to `disp_write` |
 | `pyr_arb` | +282.6 ps (26,177 cells, af229b9) | +232.4 ps (26,837 cells, 6d83618) | `rd_conflict_read` register to its port |
-| `pyr_byp` | +258.8 ps (52,437 cells, d432633) | not measured again | a flight destination register to `wr_due` (before) |
-| `pyr_prf` | +295.2 ps (449,122 cells, 4e8ae36) | not measured again | `wr_valid` to a bank row register |
+| `pyr_byp` | +258.8 ps (52,437 cells, d432633) | +208.8 ps (52,597 cells, 1d8cba4) | a flight destination register to `wr_due` |
+| `pyr_prf` | +295.2 ps (449,122 cells, 4e8ae36) | +246.8 ps (447,823 cells, 1d8cba4) | `wr_valid` to a bank row register |
 | `pyr_bank_ram` | +319.1 ps (22,352 cells, d432633) | +269.1 ps (22,352 cells, 6d83618) | `read_addr` to `read_data` |
 | `pyr_arb_fill` | +372.7 ps (804 cells, d432633) | +297.3 ps (804 cells, 6d83618) | `s_flush_rob` to `fill_claim_valid` |
 
