@@ -381,8 +381,9 @@ slews and uncertainty). The aim of 260 ps is missed on the ten worst paths
 of the period) through the flush compare of the queue entries and the count of
 flushed entries of each port into the per-port counts of `pyr_iq`. The
 register file takes 449,504 of the cells, the scheduler 254,231, the bypass
-65,424, the queue 55,123, arbitration 26,573 and repair 1,358. Commit 3bf80c9
-changes only the dispatch port binding, which is not on these paths, and the
+65,424, the queue 55,123, arbitration 26,573 and repair 1,358. Commits
+3bf80c9 (dispatch port binding), 57db2d1 (the registered flush drop of the
+issue group) and 76ec57b (the kept submodules of `pyr_iq`) came later, and the
 block has not been synthesized again since. The unit figures are tighter than
 the block figure because a unit run fixes every signal between units at its
 budget in `syn/unit.sdc`, and the paths of the block need not use those
@@ -400,8 +401,10 @@ reasonable time.
 
 At commit 6d83618, with the port loads, slews and uncertainty of
 `syn/constraint.sdc`, `make pnr` passed. The RTL of the register file has
-changed since only in the port binding of builds without a shared issue port
-(3bf80c9), which the reduced build does not elaborate. The run's route step
+changed since in the port binding of builds without a shared issue port
+(3bf80c9), which the reduced build does not elaborate, in the kept submodules
+of `pyr_iq` (76ec57b) and in the registered flush drop of `pyr_sched`
+(57db2d1). Those two changes have not been laid out. The run's route step
 was stopped once for memory, during the first pass of detailed routing, while
 the engine's layout shared the machine, and it was started again from the
 saved global route with the same flow settings. The detailed router then took
@@ -679,12 +682,6 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   -59.8 ps at d432633 with the same logic. The 50 ps of setup uncertainty
   alone would take it below zero, and the unit has not been synthesized with
   it.
-- `pyr_iq` misses its unit budgets with the port loads, slews and
-  uncertainty (`make synth UNIT=pyr_iq`, -80.1 ps at 6d83618, +12.0 ps at
-  da25f3b without them), on `s_flush_rob` (an input at 0.30 of the period)
-  through the flush compare of the dispatch slots to `disp_write` (due at
-  0.55). No change has been tried yet. The full-block run at 6d83618 has no
-  negative slack.
 - `pyr_sched`, `pyr_byp` and `pyr_prf` have not been synthesized alone with
   the port loads, slews and uncertainty, because each run takes from half an
   hour to over an hour on a loaded machine. The full-block run at 6d83618
