@@ -133,28 +133,50 @@ module pyr_ren_log #(
   reg [THREADS-1:0] perf_stall_down_reg;
   reg [THREADS-1:0] perf_walk_reg;
 
-  // Decode the thread of each request
-  wire [THREADS-1:0] ren_select;
+  // Decode the committing thread
   wire [THREADS-1:0] cmt_select;
-  wire [THREADS-1:0] flush_select;
 
   generate
     for (t = 0; t < THREADS; t = t + 1) begin : g_decode
       localparam [THREAD_BITS-1:0] THREAD = t;
 
-      assign ren_select[t]   = (s_ren_thread == THREAD);
-      assign cmt_select[t]   = (s_cmt_thread == THREAD) & ~rst;
-      assign flush_select[t] = (s_flush_thread == THREAD);
+      assign cmt_select[t] = (s_cmt_thread == THREAD) & ~rst;
     end
   endgenerate
 
-  // Take the group and the flush, and step the pointers. This is a module
-  // of its own so that synthesis keeps ren_keep and flush_take apart from the
-  // log writes. Inline, the flush compare was folded into every entry's
-  // write enable, and the two ports came last in a long buffer chain.
+  // Decode the renaming thread and select its next id. The port wires of
+  // s_ren_thread go only to this kept module and to pyr_ren_log_flush,
+  // because a decode shared with the log writes put ren_rob at the far end of
+  // their buffer tree.
+  wire [THREADS-1:0] ren_select;
+
+  pyr_ren_log_pick #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS)
+  ) u_pick (
+      .thread(s_ren_thread),
+      .tail  (tail_reg),
+      .select(ren_select),
+      .rob   (ren_rob)
+  );
+
+  // Take the group and step the pointers. This is a module of its own so
+  // that synthesis keeps its logic apart from the log writes. It also gives
+  // the flush bounds, which come from registers.
   wire [THREADS-1:0] offered_thread;
   wire [COUNT_BITS-1:0] ren_count;
   wire [WIDTH-1:0] cmt_lane;
+  wire [THREADS*ROB_BITS-1:0] window_first;
+  wire [THREADS*ROB_BITS-1:0] window_last;
+  wire [THREADS-1:0] window_wrap;
+  wire [THREADS*WIDTH*ROB_BITS-1:0] lane_id;
+  wire [THREADS*WIDTH-1:0] lane_live;
   wire [THREADS-1:0] flushed_thread;
   wire [THREADS*ROB_BITS-1:0] tail_grown;
 
@@ -176,25 +198,58 @@ module pyr_ren_log #(
       .slot_valid(slot_valid),
       .offered(offered_thread),
       .ren_count(ren_count),
-      .ren_keep(ren_keep),
       .s_cmt_valid(s_cmt_valid),
       .cmt_select(cmt_select),
       .cmt_lane(cmt_lane),
-      .s_flush_valid(s_flush_valid),
-      .flush_select(flush_select),
       .s_flush_rob(s_flush_rob),
+      .window_first(window_first),
+      .window_last(window_last),
+      .window_wrap(window_wrap),
+      .lane_id(lane_id),
+      .lane_live(lane_live),
       .flushed(flushed_thread),
-      .flush_take(flush_take),
       .head_next(head_next),
       .tail_next(tail_next),
       .tail_grown(tail_grown),
       .log_room_next(log_room_next)
   );
 
-  assign ren_rob = pick_id(ren_select, tail_reg);
+  // Take the flush and keep the group. The flush and commit ports and
+  // s_ren_thread meet only the compares and selects of this kept module, so
+  // it decodes both threads again, and its outputs drive flush_take and
+  // ren_keep with nothing else on those wires.
+  pyr_ren_log_flush #(
+      .THREADS(THREADS),
+      .AREGS(AREGS),
+      .PREGS(PREGS),
+      .WIDTH(WIDTH),
+      .ROB_BITS(ROB_BITS),
+      .CKPTS(CKPTS),
+      .WR_LANES(WR_LANES),
+      .OP_BITS(OP_BITS)
+  ) u_flush (
+      .rst(rst),
+      .s_flush_valid(s_flush_valid),
+      .s_flush_thread(s_flush_thread),
+      .s_flush_rob(s_flush_rob),
+      .window_first(window_first),
+      .window_last(window_last),
+      .window_wrap(window_wrap),
+      .s_cmt_valid(s_cmt_valid),
+      .s_cmt_thread(s_cmt_thread),
+      .lane_id(lane_id),
+      .lane_live(lane_live),
+      .s_ren_thread(s_ren_thread),
+      .slot_first(slot_valid[0]),
+      .ready(ready_reg),
+      .flushed(flushed_thread),
+      .flush_take(flush_take),
+      .ren_keep(ren_keep)
+  );
 
-  // Decode the bank of slot 0
-  wire [SLOT_BITS-1:0] ren_low = ren_rob[SLOT_BITS-1:0];
+  wire [THREADS-1:0] kept_thread = offered_thread & ~flushed_thread;
+
+  // Decode the bank of slot 0 from each thread's tail
   wire [LOG_BANKS-1:0] ren_start;
   wire [LOG_BANKS*WIDTH-1:0] ren_lane;
 
@@ -202,7 +257,13 @@ module pyr_ren_log #(
     for (b = 0; b < LOG_BANKS; b = b + 1) begin : g_ren_start
       localparam [SLOT_BITS-1:0] BANK = b;
 
-      assign ren_start[b] = (ren_low == BANK);
+      wire [THREADS-1:0] tail_start;
+
+      for (t = 0; t < THREADS; t = t + 1) begin : g_thread
+        assign tail_start[t] = (tail_reg[t*ROB_BITS+:SLOT_BITS] == BANK);
+      end
+
+      assign ren_start[b] = |(ren_select & tail_start);
 
       for (k = 0; k < WIDTH; k = k + 1) begin : g_lane
         localparam [SLOT_BITS-1:0] LANE = k;
@@ -279,7 +340,7 @@ module pyr_ren_log #(
       wire [ROB_BITS-1:0] head_id = head_reg[t*ROB_BITS+:ROB_BITS];
       wire [ROB_BITS-1:0] tail_id = tail_reg[t*ROB_BITS+:ROB_BITS];
       wire offered = offered_thread[t];
-      wire kept = ren_keep & ren_select[t];
+      wire kept = kept_thread[t];
       wire flushed = flushed_thread[t];
 
       assign head_index[t*LOG_BITS+:LOG_BITS] = head_id[LOG_BITS-1:0];
@@ -602,7 +663,7 @@ module pyr_ren_log #(
       log_room_reg <= log_room_next;
       recover_clear_reg <= recover_clear_next;
       cmt_valid_reg <= cmt_valid_next;
-      perf_renamed_reg <= ren_keep ? ren_count : {COUNT_BITS{1'b0}};
+      perf_renamed_reg <= |kept_thread ? ren_count : {COUNT_BITS{1'b0}};
       perf_stall_free_reg <= ~ready_reg & {THREADS{~free_room_reg}};
       perf_stall_log_reg <= ~ready_reg & ~log_room_reg;
       perf_stall_recover_reg <= ~ready_reg & ~recover_clear_reg;
@@ -620,19 +681,6 @@ module pyr_ren_log #(
     cmt_tag_reg <= cmt_tag_next;
     cmt_old_reg <= cmt_old_next;
   end
-
-  // Select the id of the thread picked by a one-hot vector
-  function [ROB_BITS-1:0] pick_id;
-    input [THREADS-1:0] select;
-    input [THREADS*ROB_BITS-1:0] ids;
-    integer i;
-    begin
-      pick_id = {ROB_BITS{1'b0}};
-      for (i = 0; i < THREADS; i = i + 1) begin
-        pick_id = pick_id | ({ROB_BITS{select[i]}} & ids[i*ROB_BITS+:ROB_BITS]);
-      end
-    end
-  endfunction
 
   // Select the commit lanes of the thread picked by a one-hot vector
   function [WIDTH*REN_FIELD_BITS-1:0] pick_lanes;

@@ -22,19 +22,20 @@ module pyr_ren_log_take #(
     input wire [WIDTH-1:0] slot_valid,
     output wire [THREADS-1:0] offered,
     output wire [$clog2(WIDTH+1)-1:0] ren_count,
-    output wire ren_keep,
 
     // Commit, one-hot by thread, clamped to the micro-ops in flight
     input  wire [  WIDTH-1:0] s_cmt_valid,
     input  wire [THREADS-1:0] cmt_select,
     output wire [  WIDTH-1:0] cmt_lane,
 
-    // Flush, one-hot by thread
-    input wire s_flush_valid,
-    input wire [THREADS-1:0] flush_select,
+    // Flush bounds of each thread, and the flush taken
     input wire [ROB_BITS-1:0] s_flush_rob,
-    output wire [THREADS-1:0] flushed,
-    output wire flush_take,
+    output wire [THREADS*ROB_BITS-1:0] window_first,
+    output wire [THREADS*ROB_BITS-1:0] window_last,
+    output wire [THREADS-1:0] window_wrap,
+    output wire [THREADS*WIDTH*ROB_BITS-1:0] lane_id,
+    output wire [THREADS*WIDTH-1:0] lane_live,
+    input wire [THREADS-1:0] flushed,
 
     // Pointers and log room after this cycle
     output wire [THREADS*ROB_BITS-1:0] head_next,
@@ -83,44 +84,41 @@ module pyr_ren_log_take #(
 
   wire [COUNT_BITS-1:0] cmt_count = count_ones(cmt_lane);
 
-  // Take the flush when r + 1 lies between the head after this cycle's
-  // commit and the tail. Every thread measures r + 1 from its own head, and
-  // the thread select comes last.
+  // Bound the flush of each thread. The flush is taken when r + 1 lies
+  // between the head after this cycle's commit and the tail, that is when r
+  // lies between head - 1 and tail - 1 and is not one below the id of a
+  // commit lane. Every bound comes from registers, so the late commit and
+  // flush ports meet only the compares in pyr_ren_log_flush.
   wire [ROB_BITS-1:0] flush_stop = s_flush_rob + ONE_ID;
   wire [THREADS*ROB_BITS-1:0] flush_reach;
-  wire [THREADS-1:0] flush_window;
 
   generate
     for (t = 0; t < THREADS; t = t + 1) begin : g_flush_window
       wire [ROB_BITS-1:0] before_head = head[t*ROB_BITS+:ROB_BITS] - ONE_ID;
-      wire [ROB_BITS-1:0] reach = s_flush_rob - before_head;
-      wire [WIDTH-1:0] committed;
+      wire [ROB_BITS-1:0] before_tail = tail[t*ROB_BITS+:ROB_BITS] - ONE_ID;
 
-      // Find a commit lane of the thread at or past r + 1
+      assign window_first[t*ROB_BITS+:ROB_BITS] = before_head;
+      assign window_last[t*ROB_BITS+:ROB_BITS] = before_tail;
+      assign window_wrap[t] = (before_head > before_tail);
+
+      // Mark the lanes that can commit
       for (k = 0; k < WIDTH; k = k + 1) begin : g_lane
         localparam [ROB_BITS-1:0] LANE_ID = k;
+        localparam L = t * WIDTH + k;
 
-        wire lane = (&s_cmt_valid[k:0]) & (in_flight[t*ROB_BITS+:ROB_BITS] > LANE_ID);
-
-        assign committed[k] = lane & (reach == LANE_ID);
+        assign lane_id[L*ROB_BITS+:ROB_BITS] = before_head + LANE_ID;
+        assign lane_live[L] = (in_flight[t*ROB_BITS+:ROB_BITS] > LANE_ID);
       end
 
-      assign flush_reach[t*ROB_BITS+:ROB_BITS] = reach;
-      assign flush_window[t] = (reach <= in_flight[t*ROB_BITS+:ROB_BITS])
-          & ~(cmt_select[t] & |committed);
+      assign flush_reach[t*ROB_BITS+:ROB_BITS] = s_flush_rob - before_head;
     end
   endgenerate
 
-  assign flushed = {THREADS{s_flush_valid & ~rst}} & flush_select & flush_window;
-  assign flush_take = |flushed;
-
-  // Take the group unless a flush of its thread is taken
+  // Offer the group of a ready thread
   wire ren_offer = slot_valid[0] & |(ready & ren_select) & ~rst;
-  wire ren_flushed = |(flushed & ren_select);
 
   assign offered   = {THREADS{ren_offer}} & ren_select;
   assign ren_count = count_ones(slot_valid);
-  assign ren_keep  = ren_offer & ~ren_flushed;
 
   generate
     for (t = 0; t < THREADS; t = t + 1) begin : g_thread

@@ -9,6 +9,8 @@ rtl/pyr_ren_ckpt.v
 rtl/pyr_ren_log_read.v
 rtl/pyr_ren_log_seq.v
 rtl/pyr_ren_log_grant.v
+rtl/pyr_ren_log_pick.v
+rtl/pyr_ren_log_flush.v
 rtl/pyr_ren_log_take.v
 rtl/pyr_ren_log.v
 rtl/pyr_ren_ready.v
