@@ -64,9 +64,12 @@ Units
      - The rename log of every thread, indexed by ROB id, with head and tail.
        Commit reads, the recovery sequencer of each thread (restore, redo walk,
        release walk), the grant of the release lanes, the take decision and
-       the registered ready bits. The take decisions and the pointer steps
-       are in ``pyr_ren_log_take``, and every read of the log rotates each
-       thread's entries into lane order before the thread is picked.
+       the registered ready bits. The pointer steps and the flush bounds
+       found from registers are in ``pyr_ren_log_take``, the flush and keep
+       decisions on this cycle's inputs in ``pyr_ren_log_flush``, and the
+       thread select of the group's first ROB id in ``pyr_ren_log_pick``.
+       Every read of the log rotates each thread's entries into lane order
+       before the thread is picked.
    * - ``pyr_ren_ready``
      - A ready bit per tag, set by the written lanes and cleared when the tag
        is taken, and its read at the source tags of the source-ready stage.

@@ -598,7 +598,7 @@ them, each on the commit it names.
 | `pyr_ren_ckpt` | +292.6 ps (42,867 cells, 1814c50) | +242.6 ps (42,867 cells, 6d83618) | restore registers to their ports |
 | `pyr_ren_ready` | +468.5 ps (28,861 cells, db08e32) | +418.8 ps (28,861 cells, 6d83618) | `stage_src*_tag` through the table read to `stage_src*_table` |
 | `pyr_ren_out` | +110.0 ps (21,928 cells, db08e32) | +49.0 ps (21,630 cells, 84706f2) | `m_disp_ready` through the head group's AND-OR to `m_disp_valid` |
-| `pyr_ren_log` | -146.6 ps (133,518 cells, dfaf59b) | not measured again | `s_ren_thread` through the tail select to `ren_rob` |
+| `pyr_ren_log` | -146.6 ps (133,518 cells, dfaf59b) | +54.6 ps (130,867 cells, 217f314) | `s_ren_thread` through the thread select of `pyr_ren_log_pick` to `ren_rob` |
 
 With the uncertainty, `pyr_ren_dep` missed its budgets by 72.1 ps and
 `pyr_ren_free` by 18.1 ps at 6d83618. The register searches and destination
@@ -607,8 +607,14 @@ apart from the slot prefix (`pyr_ren_dep_search`, `pyr_ren_dep_rank`), the
 free list counts its recovery pushes in a prefix tree and compares the room
 against counts found ahead of them, and `pyr_ren_out` registers the slots of
 the head group for each thread, so `m_disp_ready` meets one AND-OR on its way
-to `m_disp_valid`. `pyr_ren_log` takes about an hour under load and was not
-run again.
+to `m_disp_valid`. `pyr_ren_log` missed by 222.5 ps at 1d8cba4 on the same
+path as before, and by 189.6 ps from `s_flush_rob` to `flush_take`. The decode
+of `s_ren_thread` drove a chain of five buffers into the bank decode of the log
+writes with `ren_rob` at its far end, and the flush test ran through a ripple
+subtract. The thread select is now a kept module of its own
+(`pyr_ren_log_pick`), and the flush and keep decisions take their ports
+straight into another (`pyr_ren_log_flush`), where `s_flush_rob` meets only
+compares with bounds found from registers (217f314).
 
 ### Layout
 
@@ -761,15 +767,11 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   `m_disp_ready` through the head group's AND-OR to `m_disp_valid`, which the
   port budgets of `syn/rename.sdc` give 260 ps less the setup uncertainty in
   all, so no RTL can reach the aim there.
-- `pyr_ren_log` misses its unit budgets after two attempts (`make synth
-  UNIT=pyr_ren_log`, -146.6 ps at dfaf59b, -157.7 ps before, both without the
-  port loads, slews and uncertainty): `s_ren_thread` through the tail select
-  to `ren_rob`, and -113.3 ps from the flush to `flush_take`. Synthesis sees
-  only the period, not the unit budgets, and hangs the short paths to the
-  unit's ports at the far end of buffer chains, so the `ren_rob` figure moved
-  from +11.9 ps to -146.6 ps between two runs of the same logic. The unit has
-  not been synthesized with the uncertainty, which takes 50 ps more from every
-  path.
+- The `ren_rob` figure of `pyr_ren_log` moved by over 150 ps between two
+  synthesis runs of the same logic before (+11.9 ps and -146.6 ps), because
+  synthesis sees only the period and hangs the short paths to the unit's ports
+  at the far end of buffer chains. Its thread select is now a kept module of
+  its own (+54.6 ps at 217f314), and that figure comes from one run.
 - `pyr_ren_dep` (+10.6 ps) and `pyr_ren_map` (+3.0 ps) meet their unit
   budgets with little margin. The group decode of `pyr_ren_dep` has 260 ps in
   all between the group's arrival and `dest_use`, so it cannot reach the aim,
