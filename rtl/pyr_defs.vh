@@ -175,3 +175,45 @@ localparam SPEC_DEPTH = 4;
 localparam LOAD_PORTS = pyr_load_ports(PORT_CLASSES);
 localparam SPEC_BITS = LOAD_PORTS * SPEC_DEPTH;
 localparam LOAD_PORT_BITS = pyr_index_bits(LOAD_PORTS);
+
+// Sort width of a slot vector, a power of two
+localparam SORT_WIDTH = 1 << pyr_index_bits(ISSUE_WIDTH);
+
+// Count the set bits of a slot vector as a thermometer code
+//
+// A bitonic network of AND and OR gates sorts the bits in log-squared
+// depth. Bit x of the result is set when at least x + 1 bits are set.
+function [ISSUE_WIDTH-1:0] pyr_count_at_least;
+  input [ISSUE_WIDTH-1:0] bits;
+  reg [SORT_WIDTH-1:0] sorted;
+  reg low;
+  reg high;
+  integer size;
+  integer stride;
+  integer i;
+  integer value;
+  begin
+    sorted = {SORT_WIDTH{1'b0}};
+    sorted[ISSUE_WIDTH-1:0] = bits;
+    for (size = 2; size <= SORT_WIDTH; size = size * 2) begin
+      for (stride = size / 2; stride > 0; stride = stride / 2) begin
+        for (i = 0; i < SORT_WIDTH; i = i + 1) begin
+          if ((i & stride) == 0) begin
+            low  = sorted[i] & sorted[i+stride];
+            high = sorted[i] | sorted[i+stride];
+            if ((i & size) == 0) begin
+              sorted[i] = low;
+              sorted[i+stride] = high;
+            end else begin
+              sorted[i] = high;
+              sorted[i+stride] = low;
+            end
+          end
+        end
+      end
+    end
+    for (value = 0; value < ISSUE_WIDTH; value = value + 1) begin
+      pyr_count_at_least[value] = sorted[SORT_WIDTH-1-value];
+    end
+  end
+endfunction

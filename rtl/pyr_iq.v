@@ -81,8 +81,6 @@ module pyr_iq #(
   localparam [OCCUPANCY_BITS-1:0] READY_ENTRIES =
       IQ_THREAD_CAP[OCCUPANCY_BITS-1:0] - ISSUE_WIDTH[OCCUPANCY_BITS-1:0];
   localparam [OCCUPANCY_BITS-1:0] READY_FREE = ISSUE_WIDTH[OCCUPANCY_BITS-1:0];
-  localparam SORT_BITS = pyr_index_bits(ISSUE_WIDTH);
-  localparam SORT_WIDTH = 1 << SORT_BITS;
 
   // Payload fields, packed per slot and per entry
   localparam THREAD_AT = 0;
@@ -98,45 +96,6 @@ module pyr_iq #(
   localparam PORT_AT = DEST_TAG_AT + TAG_BITS;
   localparam TWO_BEAT_AT = PORT_AT + PORT_BITS;
   localparam PAYLOAD_BITS = TWO_BEAT_AT + 1;
-
-  // Count the set bits of a slot vector as a thermometer code
-  //
-  // A bitonic network of AND and OR gates sorts the bits in log-squared
-  // depth. Bit x of the result is set when at least x + 1 bits are set.
-  function [ISSUE_WIDTH-1:0] count_at_least;
-    input [ISSUE_WIDTH-1:0] bits;
-    reg [SORT_WIDTH-1:0] sorted;
-    reg low;
-    reg high;
-    integer size;
-    integer stride;
-    integer i;
-    integer value;
-    begin
-      sorted = {SORT_WIDTH{1'b0}};
-      sorted[ISSUE_WIDTH-1:0] = bits;
-      for (size = 2; size <= SORT_WIDTH; size = size * 2) begin
-        for (stride = size / 2; stride > 0; stride = stride / 2) begin
-          for (i = 0; i < SORT_WIDTH; i = i + 1) begin
-            if ((i & stride) == 0) begin
-              low  = sorted[i] & sorted[i+stride];
-              high = sorted[i] | sorted[i+stride];
-              if ((i & size) == 0) begin
-                sorted[i] = low;
-                sorted[i+stride] = high;
-              end else begin
-                sorted[i] = high;
-                sorted[i+stride] = low;
-              end
-            end
-          end
-        end
-      end
-      for (value = 0; value < ISSUE_WIDTH; value = value + 1) begin
-        count_at_least[value] = sorted[SORT_WIDTH-1-value];
-      end
-    end
-  endfunction
 
   // Count the set bits of a slot vector in a tree
   function [COUNT_BITS-1:0] count_slots;
@@ -516,7 +475,7 @@ module pyr_iq #(
         end
       end
 
-      assign alloc_port[p*ISSUE_WIDTH+:ISSUE_WIDTH] = count_at_least(alloc_here);
+      assign alloc_port[p*ISSUE_WIDTH+:ISSUE_WIDTH] = pyr_count_at_least(alloc_here);
     end
   endgenerate
 

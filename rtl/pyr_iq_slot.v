@@ -38,47 +38,6 @@ module pyr_iq_slot #(
 
   `include "pyr_defs.vh"
 
-  localparam SORT_BITS = pyr_index_bits(ISSUE_WIDTH);
-  localparam SORT_WIDTH = 1 << SORT_BITS;
-
-  // Count the set bits of a slot vector as a thermometer code
-  //
-  // A bitonic network of AND and OR gates sorts the bits in log-squared
-  // depth. Bit x of the result is set when at least x + 1 bits are set.
-  function [ISSUE_WIDTH-1:0] count_at_least;
-    input [ISSUE_WIDTH-1:0] bits;
-    reg [SORT_WIDTH-1:0] sorted;
-    reg low;
-    reg high;
-    integer size;
-    integer stride;
-    integer i;
-    integer value;
-    begin
-      sorted = {SORT_WIDTH{1'b0}};
-      sorted[ISSUE_WIDTH-1:0] = bits;
-      for (size = 2; size <= SORT_WIDTH; size = size * 2) begin
-        for (stride = size / 2; stride > 0; stride = stride / 2) begin
-          for (i = 0; i < SORT_WIDTH; i = i + 1) begin
-            if ((i & stride) == 0) begin
-              low  = sorted[i] & sorted[i+stride];
-              high = sorted[i] | sorted[i+stride];
-              if ((i & size) == 0) begin
-                sorted[i] = low;
-                sorted[i+stride] = high;
-              end else begin
-                sorted[i] = high;
-                sorted[i+stride] = low;
-              end
-            end
-          end
-        end
-      end
-      for (value = 0; value < ISSUE_WIDTH; value = value + 1) begin
-        count_at_least[value] = sorted[SORT_WIDTH-1-value];
-      end
-    end
-  endfunction
 
   // Count the set bits of a slot vector as a one-hot value, up to W - 1
   function [ISSUE_WIDTH-1:0] count_onehot;
@@ -86,7 +45,7 @@ module pyr_iq_slot #(
     reg [ISSUE_WIDTH-1:0] reaches;
     integer value;
     begin
-      reaches = count_at_least(bits);
+      reaches = pyr_count_at_least(bits);
       count_onehot[0] = ~reaches[0];
       for (value = 1; value < ISSUE_WIDTH; value = value + 1) begin
         count_onehot[value] = reaches[value-1] & ~reaches[value];
