@@ -16,8 +16,9 @@ class-based SystemVerilog for Verilator 5.052.
 
 Release 1.0 of this block passed `make pnr` at commit 81dcbb0 and CI at
 commit f595050. Since then, timing work has changed the RTL of `pyr_arb`,
-`pyr_repair`, `pyr_flush` and the dispatch port binding of `pyr_sched`, and
-two new signals between units got their budgets in `syn/unit.sdc`. The ports
+`pyr_repair`, `pyr_flush` and `pyr_iq`, and the dispatch port binding and the
+issue group's flush drop of `pyr_sched`, and two new signals between units got
+their budgets in `syn/unit.sdc`. The ports
 behave as in the release except in a flush cycle, where the port binding now
 counts the dispatch slots that the flush removes.
 The present RTL passes CI (Continuous integration below) and its reduced
@@ -356,22 +357,34 @@ them.
 
 | Unit (`make synth UNIT=`) | Without load, slew and uncertainty | Now | Worst path now |
 | --- | --- | --- | --- |
-| `pyr_sched`, wakeup-select loop | +1.9 ps (256,632 cells, 5cbcb1c) | not measured again | `last_flush_rob_reg` through the compare with the select-stage ids to `ar_dropped` (before) |
+| `pyr_sched`, wakeup-select loop | +1.9 ps (256,632 cells, 5cbcb1c) | +14.0 ps (255,307 cells, 57db2d1) | `port_count` through the rank pick of `pyr_sched_bind` to `disp_port` |
 | `pyr_sched_bind`, dispatch port binding | +76.0 ps (4,361 cells, 5cbcb1c) | +52.5 ps (4,153 cells, 3bf80c9) | `port_count` through the rank pick to `disp_port` |
 | `pyr_repair` | +78.7 ps (1,441 cells, af229b9) | +77.5 ps (1,405 cells, 6d83618) | `rd_conflict_any` to `wake_withdraw` |
 | `pyr_iq` | +12.0 ps (54,082 cells, da25f3b) | +77.6 ps (56,543 cells, 76ec57b) | an entry valid register through the free ranking and the slot placement to `disp_write` |
 | `pyr_arb` | +282.6 ps (26,177 cells, af229b9) | +232.4 ps (26,837 cells, 6d83618) | `rd_conflict_read` register to its port |
 | `pyr_byp` | +258.8 ps (52,437 cells, d432633) | +208.8 ps (52,597 cells, 1d8cba4) | a flight destination register to `wr_due` |
 | `pyr_prf` | +295.2 ps (449,122 cells, 4e8ae36) | +246.8 ps (447,823 cells, 1d8cba4) | `wr_valid` to a bank row register |
-| `pyr_bank_ram` | +319.1 ps (22,352 cells, d432633) | +269.1 ps (22,352 cells, 6d83618) | `read_addr` to `read_data` |
+| `pyr_bank_ram` | +319.1 ps (22,352 cells, d432633) | +269.1 ps (22,352 cells, 6d83618, `read_addr` at 0.20) | `read_addr` to `read_data` |
 | `pyr_arb_fill` | +372.7 ps (804 cells, d432633) | +297.3 ps (804 cells, 6d83618) | `s_flush_rob` to `fill_claim_valid` |
 
 With the uncertainty, `pyr_sched_bind` missed its budgets by 32.1 ps at
 6d83618, on `s_disp_class` through the class select of the rank to
 `disp_port`. Each slot is now ranked among the lower slots of every class, and
-its own class picks among those ports last (3bf80c9). `pyr_prf` was not run
-again, because a run takes over an hour and its RTL has not changed since
-4e8ae36.
+its own class picks among those ports last (3bf80c9). `pyr_iq` missed by
+80.1 ps at 6d83618, on `s_flush_rob` through the flush compare of the dispatch
+slots to `disp_write`. Synthesis takes every input to arrive at the start of
+the cycle, so in the flattened queue it built the compare of the late flush
+as a ripple chain beside the deeper ranking of the registered valid bits. The
+ranking and the slot placement are now kept modules of their own
+(`pyr_iq_free`, `pyr_iq_slot`, 76ec57b). `pyr_sched` missed by 80.4 ps at
+1d8cba4, from `last_flush_rob_reg` through the compare with the issue group's
+ROB ids to `ar_dropped`, which synthesis also built as a ripple chain. The
+select now picks each entry's flush match from the queue along with its other
+fields, and the issue-group register keeps it, so `ar_dropped` leaves a
+register through one AND (57db2d1). The bound checker `pyr_drop_chk` compares
+`ar_dropped` in every test with the registered flush and the group's thread
+and ROB id, and it passed with the earlier RTL too (9 tests of the t1b4, t2b8
+and default builds).
 
 `make synth` of the full default build at commit 6d83618 gives 852,213 cells
 and a worst setup slack of +133.0 ps at the slow corner before placement, with
@@ -434,23 +447,30 @@ directed program now keeps at most 2^(R-1) - 1 micro-ops of a thread in
 flight, and it passed again on the netlist of 6d83618 (`syn/gate/run_gate.sh`
 run alone).
 
-`make pnr UNIT=<module>` lays out one unit at default size. Two units were
-laid out with the port loads, slews and uncertainty at commit 6d83618, and
-both passed with no DRC violation and no unrouted net. The second column
-gives the figures with the earlier constraints, on the commit named there.
+`make pnr UNIT=<module>` lays out one unit at default size. Three units were
+laid out with the port loads, slews and uncertainty, `pyr_arb_fill` and
+`pyr_repair` at commit 6d83618 and `pyr_bank_ram` at 5f33368, and all three
+passed with no DRC violation and no unrouted net. The second column gives the
+figures with the earlier constraints, on the commit named there.
 
 | Unit (`make pnr UNIT=`) | Earlier constraints: setup, hold at WC and BC | Cells after routing | Cell area in core | Setup, hold at WC | Setup, hold at BC |
 | --- | --- | --- | --- | --- | --- |
-| `pyr_bank_ram` | +18.1, +35.8, +295.4, +14.5 ps (060119d) | not finished | 2,751.3 um2 in 7,752.3 um2 (060119d) | not finished | not finished |
+| `pyr_bank_ram` | +18.1, +35.8, +295.4, +14.5 ps (060119d) | 21,421 | 2,753.6 um2 in 7,752.3 um2 | +57.6 ps, +38.5 ps | +358.2 ps, +7.6 ps |
 | `pyr_arb_fill` | +318.4, +50.1, +460.6, +43.2 ps (060119d) | 879 | 139.0 um2 in 371.6 um2 | +236.5 ps, +55.3 ps | +387.4 ps, +24.8 ps |
 | `pyr_repair` | +65.5, +12.3, +169.5, +9.6 ps (af229b9) | 1,970 | 237.6 um2 in 532.9 um2 | +28.5 ps, +39.5 ps | +126.9 ps, +6.8 ps |
 
-The layout of `pyr_bank_ram` with the present constraints did not finish its
-detailed routing (10,418 violations after the first pass) before it was
-stopped. One bank takes 2,751.3 um2 of cells, so the sixteen banks of the
-default build take about 44,000 um2 before their wiring is counted. The RTL of
-the three units has not changed since 6d83618. `pyr_arb`
-(26,837 cells) has not been laid out. The flow, its constraints and reports
+The first finished layout of `pyr_bank_ram` with the present constraints, at
+1d8cba4, missed setup at the slow corner by 8.0 ps (TNS -14.5 ps) on
+`read_addr` through the row decode and the read mux to `read_data`, with
+`read_addr` held to the default arrival of 0.20. That address is a bank's
+slice of `rd_bank_read_row`, which leaves the read-stage register at 0.15, so
+`syn/unit.sdc` now gives it that arrival (5f33368), and the layout above
+passed with it. Its route step took 121 minutes on 3 cores, and the detailed
+router needed eight passes (9,918 violations after the first) and peaked at
+8.3 GB. One bank takes 2,753.6 um2 of cells, so the sixteen banks of the
+default build take about 44,000 um2 before their wiring is counted. The logic of
+the three units has not changed since 6d83618. `pyr_arb` (26,837 cells) has not been
+laid out. The flow, its constraints and reports
 are in [syn/README.rst](syn/README.rst).
 
 ### Formal proofs
@@ -682,22 +702,15 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   that attempt, the miss stands. Keeping the port counts in carry-save form,
   or comparing the flush id as decoded halves against masks built from the
   registered entry ids, has not been tried.
-- `pyr_sched` met its unit budgets by +1.9 ps at 5cbcb1c without the port
-  loads, slews and uncertainty, and the same path, from the registered flush
-  id through the compare with the select-stage ROB ids to `ar_dropped`, had
-  -59.8 ps at d432633 with the same logic. The 50 ps of setup uncertainty
-  alone would take it below zero, and the unit has not been synthesized with
-  it.
-- `pyr_sched`, `pyr_byp` and `pyr_prf` have not been synthesized alone with
-  the port loads, slews and uncertainty, because each run takes from half an
-  hour to over an hour on a loaded machine. The full-block run at 6d83618
-  includes them.
+- `pyr_sched` meets its unit budgets by only +14.0 ps (`make synth
+  UNIT=pyr_sched` at 57db2d1), on `port_count` through the rank pick of
+  `pyr_sched_bind` to `disp_port`, which has +52.5 ps when that submodule is
+  synthesized alone (3bf80c9).
 - The full block has not been placed and routed at full size. It is laid out
   at a reduced size only (Layout above), because the full build is over
-  800,000 cells. Of the units, `pyr_arb_fill` and `pyr_repair` have been laid
-  out at default size with the present constraints. The layout of
-  `pyr_bank_ram` with them has not finished, and `pyr_arb` has never been laid
-  out.
+  800,000 cells. Of the units, `pyr_arb_fill`, `pyr_repair` and
+  `pyr_bank_ram` have been laid out at default size with the present
+  constraints, and `pyr_arb` (26,837 cells) has never been laid out.
 - In a flush cycle the dispatch port binding still counts the lower slots and
   queue entries that the flush removes, so a surviving slot can be bound to a
   busier port than it needs. The binding does not wait for the flush compare,
