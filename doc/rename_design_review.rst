@@ -44,7 +44,9 @@ unless a build is named.
        each thread with a write of every register.
      - ``integration`` on ``int_default`` (every thread writes its registers
        from reset), ``read_before_write`` (the protocol checker's
-       ``ren_unwritten`` rule fires)
+       ``ren_unwritten`` rule fires), ``reset_busy`` (after a reset in the
+       middle of traffic, a tag written in reset or never written is read
+       with its ready bit low)
    * - Thread 0 is flushed with 96 micro-ops removed and its walk holds the
        recovery lanes for twelve cycles. Thread 1 is flushed a cycle later at
        a checkpointed group and renames at once, writing new log entries over
