@@ -92,8 +92,7 @@ layout in [syn/README.rst](syn/README.rst).
 ## Rename engine
 
 The rename engine is new in this repository and is not yet part of a release,
-because its reduced layout misses setup at the slow corner on one path
-(Layout below).
+because its present RTL has not been laid out (Layout below).
 Every unit is in its final form, wired to its top and tested there, and its
 figures below name the make target and commit that measured them.
 
@@ -681,7 +680,9 @@ has 260 ps less the setup uncertainty. At 6d83618 the flow placed `rst` away
 from the dispatch pins. Its wires and a buffer of the reset tree then took
 about 85 ps of the path, and the layout missed on the four bits of
 `m_disp_valid`. Both gate-level checks passed on the netlist of the 39cdb8b
-run.
+run. The later change of `pyr_ren_log` (217f314) has not been laid out. Its
+layout passed the gate-level checks but was stopped in the second pass of
+detailed routing to free the machine for CI.
 
 ## Known issues
 
