@@ -418,8 +418,8 @@ changed since in the port binding of builds without a shared issue port
 of `pyr_iq` (76ec57b) and in the registered flush drop of `pyr_sched`
 (57db2d1). Those two changes have not been laid out. A layout of them at
 4206626 passed both gate-level checks on its netlist, and it was stopped in
-detailed routing to free the machine for CI. The run's route step
-was stopped once for memory, during the first pass of detailed routing, while
+detailed routing to free the machine for CI. The route step of the 6d83618
+run was stopped once for memory, during the first pass of detailed routing, while
 the engine's layout shared the machine, and it was started again from the
 saved global route with the same flow settings. The detailed router then took
 109 minutes on 3 cores, with five passes (11,641 violations after the first),
