@@ -221,25 +221,26 @@ time, which you should set on a machine short of memory. A test listed in `dv/te
 counted as known and does not fail the run, and one that passes prints a note.
 Unit tests are listed there as `unit UNIT BUILD TEST SEED REASON`.
 
-A clean-clone `bash .ci/run` at commit c05a5f9, with an empty HOME and 5 jobs
-on an 8-core machine that two layout runs, a synthesis run and other builds
-shared, passed every stage in 2,630 s (43.8 minutes) and 11,338 processor
+A clean-clone `bash .ci/run` at commit 4b1ea6e, with an empty HOME and 8 jobs
+on an 8-core machine that a layout run and equivalence checks shared for most
+of its time, passed every stage in 2,982 s (49.7 minutes) and 13,903 processor
 seconds. The later commits change documents only. On a 2-core machine the run
-would take at least the processor seconds over two, about 94 minutes. That is
-an estimate and has not been measured, and the processor seconds of a run on a
-loaded machine are higher than on an idle one (8,454 at 1475c26 beside one
-layout).
+would take at least the processor seconds over two, about 116 minutes, which
+is close to the two-hour limit of CI. That is an estimate and has not been
+measured, and the processor seconds of a run on a loaded machine are higher
+than on an idle one (11,338 at c05a5f9 beside two layouts and a synthesis,
+8,454 at 1475c26 beside one layout).
 
 | Stage | Seconds | Processor seconds | Result |
 | --- | --- | --- | --- |
-| lint | 856 | 668 | every build of both blocks clean |
-| elab | 498 | 403 | every build of both blocks clean |
-| test | 2,621 | 6,568 | `153 passed, 0 failed` (113 of the register file, 37 of the rename engine and 3 integrated) |
-| coverage | 9 | 9 | register file lines 99.2%, branches 97.5%, 51 of 51 cover points, rename engine lines 100.0%, branches 100.0%, 13 of 13 cover points |
-| formal | 1,317 | 1,050 | `10 passed, 0 failed` (7 of the register file, 3 of the rename engine) |
-| mutants | 1,933 | 2,640 | 56 killed, 0 survived, 3 equivalent, 1 waived (30 live rows of each block) |
+| lint | 1,134 | 852 | every build of both blocks clean |
+| elab | 456 | 521 | every build of both blocks clean |
+| test | 2,634 | 7,838 | `163 passed, 0 failed` (113 of the register file, 47 of the rename engine and 3 integrated) |
+| coverage | 7 | 7 | register file lines 99.2%, branches 97.5%, 51 of 51 cover points, rename engine lines 100.0%, branches 100.0%, 13 of 13 cover points |
+| formal | 2,178 | 1,246 | `10 passed, 0 failed` (7 of the register file, 3 of the rename engine) |
+| mutants | 2,982 | 3,442 | 55 killed, 0 survived, 4 equivalent, 1 waived (30 live rows of each block) |
 
-The cache served 122 of 1,441 compiles.
+The cache served 125 of 1,458 compiles.
 
 ## Coverage
 
@@ -502,8 +503,15 @@ two jobs. Rows m08, m31, m35 and m36 are marked removed because their lines are
 gone, and m42 to m44 were drawn in their place. The `skip_chain` test was
 added for m35, which made a consumer of a read-stage ALU producer take a bank
 read port, and the `load_write_kill` test for the cover point of a load
-killed for its write slot. The outcome of each row is in
-`dv/mutants/results.tsv`.
+killed for its write slot. Since then m44 (its line moved into `pyr_iq_free`),
+m83 (it does not build) and m84 (its line moved into `rtl/pyr_defs.vh`) were
+removed, and m86 is the row drawn in their place at b1b14a8. m84 had survived
+its drawn test and was killed by the scheduler unit test `sched t2b8 random
+elm`, which checks every port binding. m86 (the start value of each part of
+the flushed-entry count) is shown equivalent on every build, because
+`IQ_ENTRIES` must be a power of two, so the wrong start values add up to a
+multiple of the count's range. The CI run under Continuous integration gives
+the outcome of every present row, and `dv/mutants/results.tsv` of each row.
 
 ## Measured results of the rename engine
 
@@ -528,7 +536,7 @@ and it fails a restore from an older point than that rule allows
 
 ### Tests
 
-The rename engine has 37 top-level tests on its five builds (random, flush,
+The rename engine has 47 top-level tests on its five builds (random, flush,
 reset, and directed tests of every corner case of its architecture and every
 finding of its design review), and three integrated tests on int_default, in
 which its default build drives the register file block's default build for
@@ -550,8 +558,8 @@ bound and the environment's rules in every cycle.
 
 ### Coverage
 
-In the CI run at c05a5f9, the coverage report of the engine counted 208
-lines and 104 branches in 12 files over 18 ren_default and 4 ren_t1w2 runs,
+In the CI run at 4b1ea6e, the coverage report of the engine counted 206
+lines and 106 branches in 14 files over 20 ren_default and 6 ren_t1w2 runs,
 and hit every one of them and all 13 cover points. The constant functions of
 `rtl/pyr_rename.v` and `rtl/pyr_ren_defs.vh`, which run only at elaboration,
 are excluded with their reasons (6 lines and 2 branches).
@@ -579,7 +587,8 @@ not build, m76 to m78 drawn at f4bef9b in place of m58, m62 and m66, whose
 lines the timing work removed, and m79 drawn at 25e1852 in place of m77,
 which does not build. m80 and m81 were drawn at aceb91e in place of m46 and
 m74, whose lines moved into `pyr_ren_dep_rank`, and m82 at f7a37cc in place
-of m67, whose line the free list's push count replaced. These are deliberate test
+of m67, whose line the free list's push count replaced, and m85 at 217f314 in
+place of m60, whose line moved into `pyr_ren_log_pick`. These are deliberate test
 bugs, applied to copies only. m81 (the urgency compare of the release-lane
 grant) survived its drawn test, which has one thread and so no grant, and
 `flush_all_threads` on the default build kills it.
