@@ -699,6 +699,14 @@ detailed routing to free the machine for CI.
 
 Each line is a missed target, an open fault or a weakness, with its reason.
 
+### Both blocks
+
+- The CI run at 4b1ea6e took 49.7 minutes on 8 cores beside a layout, past
+  the aim of 45 minutes, and its 13,903 processor seconds put a 2-core run at
+  about 116 minutes, close to the two-hour limit. Most of the time goes to
+  the Verilator builds of the test and mutant stages and to the `guard` and
+  `cmpl` proofs. No run on an idle or a 2-core machine has been measured.
+
 ### Register file
 
 - Full-size timing meets the clock (`make synth`, +133.0 ps before placement
