@@ -38,7 +38,6 @@ module pyr_iq_slot #(
 
   `include "pyr_defs.vh"
 
-
   // Count the set bits of a slot vector as a one-hot value, up to W - 1
   function [ISSUE_WIDTH-1:0] count_onehot;
     input [ISSUE_WIDTH-1:0] bits;
