@@ -21,10 +21,12 @@ issue group's flush drop of `pyr_sched`, and two new signals between units got
 their budgets in `syn/unit.sdc`. The ports
 behave as in the release except in a flush cycle, where the port binding now
 counts the dispatch slots that the flush removes.
-The present RTL passes CI (Continuous integration below) and its reduced
-layout passes `make pnr` with the port loads, slews and uncertainty now in
-`syn/constraint.sdc` (Layout below). It is not yet named a release, because
-the unit layouts of the present constraints are not complete (Known issues).
+The present RTL passes CI (Continuous integration below). The reduced layout
+passed `make pnr` at 6d83618 with the port loads, slews and uncertainty of
+`syn/constraint.sdc` (Layout below), and the later changes 76ec57b and
+57db2d1 have not been laid out. It is not yet named a release, because its
+present RTL has no finished layout and the unit layouts of the present
+constraints are not complete (Known issues).
 The figures under Measured results are from the release runs unless they name
 another commit.
 
@@ -709,6 +711,11 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 
 ### Register file
 
+- The present RTL (76ec57b, 57db2d1) has not been laid out, and the block has
+  not been synthesized at full size since 3bf80c9, 76ec57b and 57db2d1, so
+  the `make pnr` and `make synth` figures are those of 6d83618. The layout
+  started at 4206626 was stopped in detailed routing to free the machine for
+  CI.
 - Full-size timing meets the clock (`make synth`, +133.0 ps before placement
   at 6d83618) but not the aim of a 10% margin (260 ps). The ten worst paths
   run from `s_flush_rob` through the flush compare of the queue entries and
@@ -794,6 +801,11 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 
 ### Rename engine
 
+- The present RTL (217f314) has not been laid out, and the engine has not
+  been synthesized at full size since c688304 and 217f314, so the `make pnr
+  BLOCK=rename` figures are those of 39cdb8b and the `make synth
+  BLOCK=rename` figures those of 535776b. The layout of 217f314 was stopped in
+  detailed routing to free the machine for CI.
 - Full-size timing meets the clock (`make synth BLOCK=rename`, +88.9 ps
   before placement at 535776b) but not the aim of a 10% margin
   (260 ps). The miss is on the one path from an input to an output, from
