@@ -108,13 +108,15 @@ build is named.
      - ``progress_collide`` and the progress checker
    * - Layout never sees the critical paths of the full build.
      - minor
-     - Units under 40,000 cells are laid out at default size, the block at a
-       reduced size, and full-size synthesis keeps a stated slack margin.
+     - Units under 40,000 cells can be laid out at default size and the block
+       at a reduced size, and full-size synthesis is timed against an aim of
+       10% slack, which it misses (Pyracantha-RF, section Known issues).
      - No test, because this is a rule of the flow. ``make synth`` times
        the full build and ``make pnr`` lays out the reduced block, both
        outside CI (Pyracantha-RF, sections Timing before placement and
-       Layout). ``make pnr UNIT=`` has laid out ``pyr_arb_fill`` at default
-       size, and ``pyr_repair`` on earlier RTL only.
+       Layout). ``make pnr UNIT=`` has laid out ``pyr_arb_fill`` and
+       ``pyr_repair`` at 6d83618 and ``pyr_bank_ram`` at 5f33368, and
+       ``pyr_arb`` has not been laid out.
    * - A non-load class of latency 5 or 6 would set the scoreboard before its
        own broadcast.
      - data corruption

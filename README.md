@@ -23,8 +23,9 @@ behave as in the release except in a flush cycle, where the port binding now
 counts the dispatch slots that the flush removes.
 The present RTL passes CI (Continuous integration below). The reduced layout
 passed `make pnr` at 6d83618 with the port loads, slews and uncertainty of
-`syn/constraint.sdc` (Layout below), and the later changes 76ec57b and
-57db2d1 have not been laid out. It is not yet named a release, because its
+`syn/constraint.sdc` (Layout below), and the later changes of `pyr_iq`
+(db0af7b, 76ec57b, cce045c) and `pyr_sched` (57db2d1) have not been laid
+out. It is not yet named a release, because its
 present RTL has no finished layout and the unit layouts of the present
 constraints are not complete (Known issues).
 The figures under Measured results are from the release runs unless they name
@@ -378,7 +379,7 @@ slots to `disp_write`. Synthesis takes every input to arrive at the start of
 the cycle, so in the flattened queue it built the compare of the late flush
 as a ripple chain beside the deeper ranking of the registered valid bits. The
 ranking and the slot placement are now kept modules of their own
-(`pyr_iq_free`, `pyr_iq_slot`, 76ec57b). `pyr_sched` missed by 80.4 ps at
+(`pyr_iq_free`, `pyr_iq_slot`, db0af7b and 76ec57b). `pyr_sched` missed by 80.4 ps at
 1d8cba4, from `last_flush_rob_reg` through the compare with the issue group's
 ROB ids to `ar_dropped`, which synthesis also built as a ripple chain. The
 select now picks each entry's flush match from the queue along with its other
@@ -398,8 +399,8 @@ flushed entries of each port into the per-port counts of `pyr_iq`. The
 register file takes 449,504 of the cells, the scheduler 254,231, the bypass
 65,424, the queue 55,123, arbitration 26,573 and repair 1,358. Commits
 3bf80c9 (dispatch port binding), 57db2d1 (the registered flush drop of the
-issue group) and 76ec57b (the kept submodules of `pyr_iq`) came later, and the
-block has not been synthesized again since. The unit figures are tighter than
+issue group) and db0af7b, 76ec57b and cce045c (the kept submodules of
+`pyr_iq`) came later, and the block has not been synthesized again since. The unit figures are tighter than
 the block figure because a unit run fixes every signal between units at its
 budget in `syn/unit.sdc`, and the paths of the block need not use those
 budgets in full.
@@ -418,10 +419,11 @@ At commit 6d83618, with the port loads, slews and uncertainty of
 `syn/constraint.sdc`, `make pnr` passed. The RTL of the register file has
 changed since in the port binding of builds without a shared issue port
 (3bf80c9), which the reduced build does not elaborate, in the kept submodules
-of `pyr_iq` (76ec57b) and in the registered flush drop of `pyr_sched`
-(57db2d1). Those two changes have not been laid out. A layout of them at
-4206626 passed both gate-level checks on its netlist, and it was stopped in
-detailed routing to free the machine for CI. The route step of the 6d83618
+of `pyr_iq` (db0af7b, 76ec57b, cce045c) and in the registered flush drop of
+`pyr_sched` (57db2d1). None of these has been laid out. A layout at 4206626,
+which holds all but cce045c (a function moved into `rtl/pyr_defs.vh`),
+passed both gate-level checks on its netlist and was stopped in detailed
+routing to free the machine for CI. The route step of the 6d83618
 run was stopped once for memory, during the first pass of detailed routing, while
 the engine's layout shared the machine, and it was started again from the
 saved global route with the same flow settings. The detailed router then took
@@ -443,7 +445,7 @@ loads, slews and uncertainty) are given beside them.
 | unrouted nets | 0 | 0 | 0 |
 
 The slack is from OpenSTA on parasitics extracted from the routed wires. The
-synthesized netlist passes both gate-level tests in Icarus with the ASAP7 cell
+synthesized netlist of 6d83618 passed both gate-level tests in Icarus with the ASAP7 cell
 models: `reset`, which starts from X and checks that every ready, valid and
 completion output is known after reset, and `directed`, a top-level program of
 13 micro-ops on two threads with a load hit and miss, a fill and a flush. The
@@ -651,7 +653,7 @@ compares with bounds found from registers (217f314).
 ### Layout
 
 `make pnr BLOCK=rename` lays the engine out at a reduced size, because the
-full build is about 290,000 cells: 2 threads of 16 registers, 128 physical
+full build is about 300,000 cells (302,097 at 535776b): 2 threads of 16 registers, 128 physical
 registers, width 4, ROB ids of 5 bits, 2 checkpoints, 4 written lanes and 4
 opcode bits. These keep the per-thread flush, alternating groups, the wait
 for the recovery push lanes, both restore sources and the dependence logic of
@@ -711,12 +713,12 @@ Each line is a missed target, an open fault or a weakness, with its reason.
 
 ### Register file
 
-- The present RTL (76ec57b, 57db2d1) has not been laid out, and the block has
-  not been synthesized at full size since 3bf80c9, 76ec57b and 57db2d1, so
-  the `make pnr` and `make synth` figures are those of 6d83618. The layout
+- The RTL changes after 6d83618 (3bf80c9, db0af7b, 76ec57b, cce045c,
+  57db2d1) have been neither laid out nor synthesized at full size, so the
+  `make pnr` and `make synth` figures are those of 6d83618. The layout
   started at 4206626 was stopped in detailed routing to free the machine for
   CI.
-- Full-size timing meets the clock (`make synth`, +133.0 ps before placement
+- Full-size timing met the clock (`make synth`, +133.0 ps before placement
   at 6d83618) but not the aim of a 10% margin (260 ps). The ten worst paths
   run from `s_flush_rob` through the flush compare of the queue entries and
   the count of flushed entries of each port into the per-port counts of
@@ -806,19 +808,19 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   BLOCK=rename` figures are those of 39cdb8b and the `make synth
   BLOCK=rename` figures those of 535776b. The layout of 217f314 was stopped in
   detailed routing to free the machine for CI.
-- Full-size timing meets the clock (`make synth BLOCK=rename`, +88.9 ps
+- Full-size timing met the clock (`make synth BLOCK=rename`, +88.9 ps
   before placement at 535776b) but not the aim of a 10% margin
   (260 ps). The miss is on the one path from an input to an output, from
   `m_disp_ready` through the head group's AND-OR to `m_disp_valid`, which the
   port budgets of `syn/rename.sdc` give 260 ps less the setup uncertainty in
   all, so no RTL can reach the aim there.
-- The `ren_rob` figure of `pyr_ren_log` moved by over 150 ps between two
-  synthesis runs of the same logic before (+11.9 ps and -146.6 ps), because
-  synthesis sees only the period and hangs the short paths to the unit's ports
-  at the far end of buffer chains. Its thread select is now a kept module of
+- Two unit syntheses of earlier `pyr_ren_log` logic gave `ren_rob` figures
+  over 150 ps apart (one of them -146.6 ps at dfaf59b, the commit of the
+  other not recorded), because synthesis sees only the period and hangs the
+  short paths to the unit's ports at the far end of buffer chains. Its thread select is now a kept module of
   its own (+54.6 ps at 217f314), and that figure comes from one run.
-- `pyr_ren_dep` (+10.6 ps) and `pyr_ren_map` (+3.0 ps) meet their unit
-  budgets with little margin. The group decode of `pyr_ren_dep` has 260 ps in
+- `pyr_ren_dep` (+10.6 ps at ffd31ba) and `pyr_ren_map` (+3.0 ps at
+  6d83618) meet their unit budgets with little margin. The group decode of `pyr_ren_dep` has 260 ps in
   all between the group's arrival and `dest_use`, so it cannot reach the aim,
   and its margin depends on synthesis keeping `pyr_ren_dep_search` and
   `pyr_ren_dep_rank` apart from the slot prefix.
@@ -827,7 +829,7 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   path from `m_disp_ready` through `m_disp_valid` to the register file's
   `s_disp_valid` (due at 0.30) cannot meet both. The two blocks have not been
   synthesized together.
-- The reduced layout of the engine passes with only +23.8 ps of setup slack
+- The reduced layout of the engine passed with only +23.8 ps of setup slack
   at the slow corner (`make pnr BLOCK=rename` at 39cdb8b), on the two paths
   from an input to `m_disp_valid`, which have 0.10 of the period less the
   setup uncertainty. The first layout, with `rst` placed by the flow, missed
