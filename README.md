@@ -14,22 +14,20 @@ class-based SystemVerilog for Verilator 5.052.
 
 ## Register file
 
-Release 1.0 of this block passed `make pnr` at commit 81dcbb0 and CI at
-commit f595050. Since then, timing work has changed the RTL of `pyr_arb`,
+Release 1.0 of this block passed `make pnr` at commit 81dcbb0 and CI at commit
+f595050. Since then, timing work has changed the RTL of `pyr_arb`,
 `pyr_repair`, `pyr_flush` and `pyr_iq`, and the dispatch port binding and the
 issue group's flush drop of `pyr_sched`, and two new signals between units got
-their budgets in `syn/unit.sdc`. The ports
-behave as in the release except in a flush cycle, where the port binding now
-counts the dispatch slots that the flush removes.
-The present RTL passes CI (Continuous integration below). The reduced layout
-passed `make pnr` at 6d83618 with the port loads, slews and uncertainty of
-`syn/constraint.sdc` (Layout below), and the later changes of `pyr_iq`
-(db0af7b, 76ec57b, cce045c) and `pyr_sched` (57db2d1) have not been laid
-out. It is not yet named a release, because its
-present RTL has no finished layout and the unit layouts of the present
-constraints are not complete (Known issues).
-The figures under Measured results are from the release runs unless they name
-another commit.
+their budgets in `syn/unit.sdc`. The ports behave as in the release except in
+a flush cycle, where the port binding now counts the dispatch slots that the
+flush removes. The present RTL passes CI (Continuous integration below). The
+reduced layout passed `make pnr` at 6d83618 with the port loads, slews and
+uncertainty of `syn/constraint.sdc` (Layout below), and the later changes of
+`pyr_iq` (db0af7b, 76ec57b, cce045c) and `pyr_sched` (57db2d1) have not been
+laid out. It is not yet named a release, because its present RTL has no
+finished layout and the unit layouts of the present constraints are not
+complete (Known issues). The figures under Measured results are from the
+release runs unless they name another commit.
 
 ```
  dispatch (W slots)                                        flush
@@ -224,26 +222,25 @@ time, which you should set on a machine short of memory. A test listed in `dv/te
 counted as known and does not fail the run, and one that passes prints a note.
 Unit tests are listed there as `unit UNIT BUILD TEST SEED REASON`.
 
-A clean-clone `bash .ci/run` at commit 4b1ea6e, with an empty HOME and 8 jobs
-on an 8-core machine that a layout run and equivalence checks shared for most
-of its time, passed every stage in 2,982 s (49.7 minutes) and 13,903 processor
-seconds. The later commits change documents only. On a 2-core machine the run
-would take at least the processor seconds over two, about 116 minutes, which
-is close to the two-hour limit of CI. That is an estimate and has not been
-measured, and the processor seconds of a run on a loaded machine are higher
-than on an idle one (11,338 at c05a5f9 beside two layouts and a synthesis,
-8,454 at 1475c26 beside one layout).
+A clean-clone `bash .ci/run` at commit eeaf019, with an empty HOME and 8
+jobs on an idle 8-core machine, passed every stage in 1,108 s (18.5 minutes)
+and 6,933 processor seconds. The later commits change documents only.
+A second clean-clone run at 2e5a19f, started with `taskset -c 0,1` so that
+it had two cores of that machine and `nproc` gave 2 jobs, passed every stage
+in 3,447 s (57.5 minutes) and 6,874 processor seconds, within the two-hour
+limit of CI. A machine with two cores and less memory than this one's 24 GiB
+has not been tried.
 
-| Stage | Seconds | Processor seconds | Result |
-| --- | --- | --- | --- |
-| lint | 1,134 | 852 | every build of both blocks clean |
-| elab | 456 | 521 | every build of both blocks clean |
-| test | 2,634 | 7,838 | `163 passed, 0 failed` (113 of the register file, 47 of the rename engine and 3 integrated) |
-| coverage | 7 | 7 | register file lines 99.2%, branches 97.5%, 51 of 51 cover points, rename engine lines 100.0%, branches 100.0%, 13 of 13 cover points |
-| formal | 2,178 | 1,246 | `10 passed, 0 failed` (7 of the register file, 3 of the rename engine) |
-| mutants | 2,982 | 3,442 | 55 killed, 0 survived, 4 equivalent, 1 waived (30 live rows of each block) |
+| Stage | Seconds on 8 cores | Processor seconds on 8 cores | Seconds on 2 cores | Result of both runs |
+| --- | --- | --- | --- | --- |
+| lint | 403 | 451 | 511 | every build of both blocks clean |
+| elab | 142 | 258 | 242 | every build of both blocks clean |
+| test | 828 | 3,831 | 3,201 | `163 passed, 0 failed` (113 of the register file, 47 of the rename engine and 3 integrated) |
+| coverage | 5 | 5 | 4 | register file lines 99.2%, branches 97.5%, 51 of 51 cover points, rename engine lines 100.0%, branches 100.0%, 13 of 13 cover points |
+| formal | 548 | 502 | 470 | `10 passed, 0 failed` (7 of the register file, 3 of the rename engine) |
+| mutants | 1,108 | 1,886 | 1,545 | 55 killed, 0 survived, 4 equivalent, 1 waived (30 live rows of each block) |
 
-The cache served 125 of 1,458 compiles.
+The cache served 123 of 1,458 compiles on 8 cores and 125 on 2 cores.
 
 ## Coverage
 
@@ -373,21 +370,21 @@ them.
 With the uncertainty, `pyr_sched_bind` missed its budgets by 32.1 ps at
 6d83618, on `s_disp_class` through the class select of the rank to
 `disp_port`. Each slot is now ranked among the lower slots of every class, and
-its own class picks among those ports last (3bf80c9). `pyr_iq` missed by
-80.1 ps at 6d83618, on `s_flush_rob` through the flush compare of the dispatch
+its own class picks among those ports last (3bf80c9). `pyr_iq` missed by 80.1
+ps at 6d83618, on `s_flush_rob` through the flush compare of the dispatch
 slots to `disp_write`. Synthesis takes every input to arrive at the start of
-the cycle, so in the flattened queue it built the compare of the late flush
-as a ripple chain beside the deeper ranking of the registered valid bits. The
+the cycle, so in the flattened queue it built the compare of the late flush as
+a ripple chain beside the deeper ranking of the registered valid bits. The
 ranking and the slot placement are now kept modules of their own
-(`pyr_iq_free`, `pyr_iq_slot`, db0af7b and 76ec57b). `pyr_sched` missed by 80.4 ps at
-1d8cba4, from `last_flush_rob_reg` through the compare with the issue group's
-ROB ids to `ar_dropped`, which synthesis also built as a ripple chain. The
-select now picks each entry's flush match from the queue along with its other
-fields, and the issue-group register keeps it, so `ar_dropped` leaves a
-register through one AND (57db2d1). The bound checker `pyr_drop_chk` compares
-`ar_dropped` in every test with the registered flush and the group's thread
-and ROB id, and it passed with the earlier RTL too (9 tests of the t1b4, t2b8
-and default builds).
+(`pyr_iq_free`, `pyr_iq_slot`, db0af7b and 76ec57b). `pyr_sched` missed by
+80.4 ps at 1d8cba4, from `last_flush_rob_reg` through the compare with the
+issue group's ROB ids to `ar_dropped`, which synthesis also built as a ripple
+chain. The select now picks each entry's flush match from the queue along with
+its other fields, and the issue-group register keeps it, so `ar_dropped`
+leaves a register through one AND (57db2d1). The bound checker `pyr_drop_chk`
+compares `ar_dropped` in every test with the registered flush and the group's
+thread and ROB id, and it passed with the earlier RTL too (9 tests of the
+t1b4, t2b8 and default builds).
 
 `make synth` of the full default build at commit 6d83618 gives 852,213 cells
 and a worst setup slack of +133.0 ps at the slow corner before placement, with
@@ -397,13 +394,13 @@ slews and uncertainty). The aim of 260 ps is missed on the ten worst paths
 of the period) through the flush compare of the queue entries and the count of
 flushed entries of each port into the per-port counts of `pyr_iq`. The
 register file takes 449,504 of the cells, the scheduler 254,231, the bypass
-65,424, the queue 55,123, arbitration 26,573 and repair 1,358. Commits
-3bf80c9 (dispatch port binding), 57db2d1 (the registered flush drop of the
-issue group) and db0af7b, 76ec57b and cce045c (the kept submodules of
-`pyr_iq`) came later, and the block has not been synthesized again since. The unit figures are tighter than
-the block figure because a unit run fixes every signal between units at its
-budget in `syn/unit.sdc`, and the paths of the block need not use those
-budgets in full.
+65,424, the queue 55,123, arbitration 26,573 and repair 1,358. Commits 3bf80c9
+(dispatch port binding), 57db2d1 (the registered flush drop of the issue
+group) and db0af7b, 76ec57b and cce045c (the kept submodules of `pyr_iq`) came
+later, and the block has not been synthesized again since. The unit figures
+are tighter than the block figure because a unit run fixes every signal
+between units at its budget in `syn/unit.sdc`, and the paths of the block need
+not use those budgets in full.
 
 ### Layout
 
@@ -445,13 +442,13 @@ loads, slews and uncertainty) are given beside them.
 | unrouted nets | 0 | 0 | 0 |
 
 The slack is from OpenSTA on parasitics extracted from the routed wires. The
-synthesized netlist of 6d83618 passed both gate-level tests in Icarus with the ASAP7 cell
-models: `reset`, which starts from X and checks that every ready, valid and
-completion output is known after reset, and `directed`, a top-level program of
-13 micro-ops on two threads with a load hit and miss, a fill and a flush. The
-directed program now keeps at most 2^(R-1) - 1 micro-ops of a thread in
-flight, and it passed again on the netlist of 6d83618 (`syn/gate/run_gate.sh`
-run alone).
+synthesized netlist of 6d83618 passed both gate-level tests in Icarus with the
+ASAP7 cell models: `reset`, which starts from X and checks that every ready,
+valid and completion output is known after reset, and `directed`, a top-level
+program of 13 micro-ops on two threads with a load hit and miss, a fill and a
+flush. The directed program now keeps at most 2^(R-1) - 1 micro-ops of a
+thread in flight, and it passed again on the netlist of 6d83618
+(`syn/gate/run_gate.sh` run alone).
 
 `make pnr UNIT=<module>` lays out one unit at default size. Three units were
 laid out with the port loads, slews and uncertainty, `pyr_arb_fill` and
@@ -528,15 +525,15 @@ Continuous integration above.
 `make test` runs the `throughput` test on ren_default and ren_t1w2, with the
 consumer always ready and commits keeping pace, first one thread back to back
 and then threads in turn. It asserts at least 0.99 W renamed and shown per
-cycle over 1,000 cycles after warm-up, and it measured 8.000 on ren_default
-and 2.000 on ren_t1w2 in both patterns. `recover_bound`, `flush_ckpt_edges`,
-`flush_nested` and `flush_all_threads` assert the recovery bound of the
-interface (the ready bit low in F + 1 and high again by F + 2 + max(k, 1)),
-and every recovery in them met it with no cycle to spare. The bound
-recovery checker asserts the same bound in every rename test, with the
-restore point and k worked out from the ports by the rule of the interface,
-and it fails a restore from an older point than that rule allows
-(`recover_old`).
+cycle over 1,000 cycles after warm-up, and in the CI run at eeaf019 it
+measured 8.000 on ren_default and 2.000 on ren_t1w2 in both patterns.
+`recover_bound`, `flush_ckpt_edges`, `flush_nested` and `flush_all_threads`
+assert the recovery bound of the interface (the ready bit low in F + 1 and
+high again by F + 2 + max(k, 1)), and every recovery in them met it with no
+cycle to spare. The bound recovery checker asserts the same bound in every
+rename test, with the restore point and k worked out from the ports by the
+rule of the interface, and it fails a restore from an older point than that
+rule allows (`recover_old`).
 
 ### Tests
 
@@ -562,7 +559,7 @@ bound and the environment's rules in every cycle.
 
 ### Coverage
 
-In the CI run at 4b1ea6e, the coverage report of the engine counted 206
+In the CI run at eeaf019, the coverage report of the engine counted 206
 lines and 106 branches in 14 files over 20 ren_default and 6 ren_t1w2 runs,
 and hit every one of them and all 13 cover points. The constant functions of
 `rtl/pyr_rename.v` and `rtl/pyr_ren_defs.vh`, which run only at elaboration,
@@ -607,17 +604,18 @@ gives the outcome of every row.
 
 Timing is at the slow corner before placement, with the port loads, input
 slews and clock uncertainty of `syn/rename.sdc`. `make synth BLOCK=rename` of
-the full default build at commit 535776b gives 302,097 cells and a worst
-setup slack of +88.9 ps, against the aim of 260 ps. The worst paths are the
-one path from an input to an output, from `m_disp_ready` through the head
-group's AND-OR to `m_disp_valid`, which the port budgets give 260 ps less the
-setup uncertainty, so its slack can never reach the aim. Every other path has
-at least +368.5 ps, the worst of them from `s_flush_rob` into the count of the
-free list, which c688304 rewrote after that run. At 6d83618, before the head group of `pyr_ren_out` was
-registered for each thread, the same run gave 306,311 cells and +5.2 ps on
-that path (+110.0 ps at f4bef9b without the port loads, slews and
-uncertainty). Every other path had at least +400.9 ps, the worst of them from
-a release walk register of `pyr_ren_log` into the free list's slot tags.
+the full default build at commit 535776b gives 302,097 cells and a worst setup
+slack of +88.9 ps, against the aim of 260 ps. The worst paths are the one path
+from an input to an output, from `m_disp_ready` through the head group's
+AND-OR to `m_disp_valid`, which the port budgets give 260 ps less the setup
+uncertainty, so its slack can never reach the aim. Every other path has at
+least +368.5 ps, the worst of them from `s_flush_rob` into the count of the
+free list, which c688304 rewrote after that run. At 6d83618, before the head
+group of `pyr_ren_out` was registered for each thread, the same run gave
+306,311 cells and +5.2 ps on that path (+110.0 ps at f4bef9b without the port
+loads, slews and uncertainty). Every other path had at least +400.9 ps, the
+worst of them from a release walk register of `pyr_ren_log` into the free
+list's slot tags.
 
 Unit runs (`make synth UNIT=...`) against the budgets of
 `syn/rename_unit.sdc` give the figures below. The first column was measured
@@ -653,16 +651,16 @@ compares with bounds found from registers (217f314).
 ### Layout
 
 `make pnr BLOCK=rename` lays the engine out at a reduced size, because the
-full build is about 300,000 cells (302,097 at 535776b): 2 threads of 16 registers, 128 physical
-registers, width 4, ROB ids of 5 bits, 2 checkpoints, 4 written lanes and 4
-opcode bits. These keep the per-thread flush, alternating groups, the wait
-for the recovery push lanes, both restore sources and the dependence logic of
-a wide group. Its synthesized netlist goes through the gate-level checks of
-`syn/gate/pyr_ren_gate_tb.v` in Icarus from X: `reset`, which checks every
-control output known and idle after reset, and `directed`, 38 groups on two
-threads with in-group dependences, checkpoint requests and a checkpoint miss,
-a stalled consumer, a flush with recovery and ROB id wrap, checked against a
-model of the interface in the testbench.
+full build is about 300,000 cells (302,097 at 535776b): 2 threads of 16
+registers, 128 physical registers, width 4, ROB ids of 5 bits, 2 checkpoints,
+4 written lanes and 4 opcode bits. These keep the per-thread flush,
+alternating groups, the wait for the recovery push lanes, both restore sources
+and the dependence logic of a wide group. Its synthesized netlist goes through
+the gate-level checks of `syn/gate/pyr_ren_gate_tb.v` in Icarus from X:
+`reset`, which checks every control output known and idle after reset, and
+`directed`, 38 groups on two threads with in-group dependences, checkpoint
+requests and a checkpoint miss, a stalled consumer, a flush with recovery and
+ROB id wrap, checked against a model of the interface in the testbench.
 
 At commit 39cdb8b, with the port loads, slews and uncertainty of
 `syn/rename.sdc`, `make pnr BLOCK=rename` passed. The RTL is that of c05a5f9,
@@ -702,14 +700,6 @@ detailed routing to free the machine for CI.
 ## Known issues
 
 Each line is a missed target, an open fault or a weakness, with its reason.
-
-### Both blocks
-
-- The CI run at 4b1ea6e took 49.7 minutes on 8 cores beside a layout, past
-  the aim of 45 minutes, and its 13,903 processor seconds put a 2-core run at
-  about 116 minutes, close to the two-hour limit. Most of the time goes to
-  the Verilator builds of the test and mutant stages and to the `guard` and
-  `cmpl` proofs. No run on an idle or a 2-core machine has been measured.
 
 ### Register file
 
@@ -815,15 +805,16 @@ Each line is a missed target, an open fault or a weakness, with its reason.
   port budgets of `syn/rename.sdc` give 260 ps less the setup uncertainty in
   all, so no RTL can reach the aim there.
 - Two unit syntheses of earlier `pyr_ren_log` logic gave `ren_rob` figures
-  over 150 ps apart (one of them -146.6 ps at dfaf59b, the commit of the
-  other not recorded), because synthesis sees only the period and hangs the
-  short paths to the unit's ports at the far end of buffer chains. Its thread select is now a kept module of
-  its own (+54.6 ps at 217f314), and that figure comes from one run.
-- `pyr_ren_dep` (+10.6 ps at ffd31ba) and `pyr_ren_map` (+3.0 ps at
-  6d83618) meet their unit budgets with little margin. The group decode of `pyr_ren_dep` has 260 ps in
-  all between the group's arrival and `dest_use`, so it cannot reach the aim,
-  and its margin depends on synthesis keeping `pyr_ren_dep_search` and
-  `pyr_ren_dep_rank` apart from the slot prefix.
+  over 150 ps apart (one of them -146.6 ps at dfaf59b, the commit of the other
+  not recorded), because synthesis sees only the period and hangs the short
+  paths to the unit's ports at the far end of buffer chains. Its thread select
+  is now a kept module of its own (+54.6 ps at 217f314), and that figure comes
+  from one run.
+- `pyr_ren_dep` (+10.6 ps at ffd31ba) and `pyr_ren_map` (+3.0 ps at 6d83618)
+  meet their unit budgets with little margin. The group decode of
+  `pyr_ren_dep` has 260 ps in all between the group's arrival and `dest_use`,
+  so it cannot reach the aim, and its margin depends on synthesis keeping
+  `pyr_ren_dep_search` and `pyr_ren_dep_rank` apart from the slot prefix.
 - `syn/rename.sdc` takes `m_disp_ready` at 0.20 of the period, but the register
   file block's constraints promise its `s_disp_ready` only by 0.40, and the
   path from `m_disp_ready` through `m_disp_valid` to the register file's
