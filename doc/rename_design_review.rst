@@ -33,7 +33,7 @@ unless a build is named.
      - target miss or lost group
      - An output queue of three groups, and an input ready that counts every
        group already inside the engine.
-     - ``throughput`` (8.000 micro-ops a cycle at eeaf019), ``downstream_stall``
+     - ``throughput``, ``downstream_stall``
    * - The register file is not reset, but every reset mapping was marked
        committed and ready, so a thread's first read of a register got an
        unwritten tag with its ready bit set.
